@@ -1,0 +1,740 @@
+..
+   ============================================================================
+   interface.rst  Ports, registers, packets, records and rules
+   ============================================================================
+
+Chandalar-QEC Interface Specification
+=====================================
+
+Chandalar-QEC decodes one rotated surface-code patch from a stream of
+stabilizer rounds and returns one commit record per round. It has one clock,
+one synchronous active-low reset, an AXI4-Stream input for rounds, an
+AXI4-Stream output for records, an APB4 slave for configuration and status,
+and a level interrupt. The decoding algorithm is specified in the Decoding
+Algorithm section, which this section relies on for geometry and terms.
+
+1 Parameters
+------------
+
+The build parameter ``MAX_DISTANCE`` (odd, 5 to 17) sets every size. It is
+given to the RTL by the macro ``CQ_MAX_DISTANCE`` and to the top level as
+the parameter ``MAX_DISTANCE``, which must match. The derived sizes below
+are used throughout.
+
+.. list-table:: Derived sizes
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - At 17
+   * - ``H``
+     - ``(MAX_DISTANCE-1)/2``
+     - 8
+   * - ``STAB_MAX``
+     - ``(MAX_DISTANCE**2-1)/2``, positions per stabilizer type
+     - 144
+   * - ``QUBIT_MAX``
+     - ``MAX_DISTANCE**2``
+     - 289
+   * - ``STAB_BEATS``
+     - ``ceil(STAB_MAX/64)``
+     - 3
+   * - ``PACKET_BEATS``
+     - ``2*STAB_BEATS``
+     - 6
+   * - ``POOL_DEPTH``
+     - rounds of events held by ingress
+     - 64
+   * - ``DESC_DEPTH``
+     - descriptor queue entries
+     - 80
+
+2 Ports
+-------
+
+All ports are synchronous to ``clk``. The top level has the ports below.
+
+.. list-table:: Ports of cq_top
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 96 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - round stream valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - round stream ready
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - round stream data
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a round
+   * - ``s_axis_tuser``
+     - in
+     - 34
+     - round number, final-readout flag, erasure-free marker
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - record stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - record stream ready
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - record stream data
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a record
+   * - ``psel``
+     - in
+     - 1
+     - APB select
+   * - ``penable``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high
+
+Both streams follow AXI4-Stream. A transfer takes place in a cycle in which
+valid and ready are both high. The block never drops ``m_axis_tvalid`` or
+changes ``m_axis_tdata`` or ``m_axis_tlast`` while a beat waits for
+``m_axis_tready``.
+
+3 Input Packets
+---------------
+
+3.1 Packet layout
+~~~~~~~~~~~~~~~~~
+
+One packet carries the raw measurements of one round, in exactly
+``PACKET_BEATS`` beats, the last with ``s_axis_tlast`` high. Beats 0 to
+``STAB_BEATS-1`` hold the X stabilizers and the following ``STAB_BEATS``
+beats the Z stabilizers. Bit ``b`` of beat ``m`` of a group is the
+stabilizer at position ``64*m + b`` of that type. The layout does not depend
+on the distance. Bits of positions absent at the distance of the round and
+bits at or above ``STAB_MAX`` are ignored.
+
+3.2 TUSER
+~~~~~~~~~
+
+TUSER is sampled on the first beat of a packet and ignored on the others.
+
+.. list-table:: TUSER fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - ``round``
+     - round number
+   * - 32
+     - ``final``
+     - final-readout round, measured from the data-qubit readout
+   * - 33
+     - ``erasure_free``
+     - reserved, ignored
+
+3.3 Flow control
+~~~~~~~~~~~~~~~~
+
+``s_axis_tready`` is low in reset and while the descriptor queue is full,
+and high otherwise. Input stalls are counted in the BACKPRESSURE error.
+
+4 Sequence Rules
+----------------
+
+4.1 Acceptance
+~~~~~~~~~~~~~~
+
+Every packet is accepted or discarded when its last beat is taken. Round
+numbers are compared with serial-number arithmetic: with
+``D = (R - L) mod 2**32`` for a round number ``R`` and the last accepted
+number ``L``, ``R`` is ahead of ``L`` when ``1 <= D < 2**31`` and at or
+behind it otherwise. The rules below are applied in order to each packet.
+
+.. list-table:: Packet outcomes
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+     - Error bit
+   * - length other than ``PACKET_BEATS``
+     - discarded
+     - MALFORMED
+   * - first packet after reset
+     - accepted
+     - none
+   * - ``D`` is 0 or ``D >= 2**31``
+     - discarded (repeat or stale)
+     - DISCARD
+   * - ``D = 1``
+     - accepted
+     - none
+   * - ``2 <= D <= 65`` (up to 64 missing rounds)
+     - accepted with the gap flag
+     - GAP
+   * - ``D > 65`` and ``R`` is one more than the held jump candidate
+     - accepted with the gap flag
+     - GAP
+   * - ``D > 65`` otherwise
+     - discarded, ``R`` becomes the jump candidate
+     - MALFORMED
+
+The jump candidate is cleared by every packet that does not set it, so only
+the packet that immediately follows a discarded jump can confirm it. A
+packet discarded for any reason sets the discard flag of the next accepted
+round. Only accepted rounds change the sequence state, form events, count
+towards the window, or switch the epoch.
+
+4.2 Detection events
+~~~~~~~~~~~~~~~~~~~~
+
+The events of a stored round are its raw bits XOR the reference. The
+reference is the raw bits of the previous stored round. It is cleared by
+reset and by every final-readout round, stored or dropped.
+
+The first stored round after reset, after a final-readout round, or of a new
+epoch is a transition round. Its events are ANDed with a reference-valid
+mask of its bank: the preparation mask ``VALID_PREP`` when the reference was
+cleared before it, and the activation mask ``VALID_ACT`` otherwise. Its
+record carries the transition flag.
+
+4.3 Event pool and holes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Events of stored rounds wait in a pool of ``POOL_DEPTH`` rounds until the
+window takes them. A round that is accepted while the pool is full is
+dropped. It still gets a slice and a record, with the hole flag and the
+OVERRUN error, but no events, and it leaves the reference unchanged. The
+next stored round therefore holds every syndrome change across the hole.
+Its record carries the span flag, unless the reference was cleared in
+between. Dropped rounds that follow each other without a flag or an epoch
+change share one descriptor.
+
+5 Configuration and Epochs
+--------------------------
+
+5.1 Banks
+~~~~~~~~~
+
+The block holds two configuration banks. The bank of the current epoch is
+the active bank, and the other is the shadow bank. The host writes the
+shadow bank through the shadow window and reads the active bank through the
+active window. Each bank holds the fields below, where ``X`` and ``Z`` name
+the stabilizer graph and ``XFRAME`` and ``ZFRAME`` the frame.
+
+.. list-table:: Bank fields
+   :header-rows: 1
+
+   * - Field
+     - Entries
+     - Bits each
+     - Meaning
+   * - ``distance``
+     - 1
+     - 5
+     - code distance ``d``
+   * - ``window``
+     - 1
+     - 5
+     - window size ``w``, commit and buffer regions of ``w`` rounds
+   * - ``spatial_class[X, Z]``
+     - ``QUBIT_MAX``
+     - 2
+     - weight class of the spatial edges of fixed qubit index ``n``
+   * - ``time_class[X, Z]``
+     - ``STAB_MAX``
+     - 2
+     - weight class of the time edges of a position
+   * - ``dead_stab[X, Z]``
+     - ``STAB_MAX``
+     - 1
+     - dead stabilizers
+   * - ``dead_qubit``
+     - ``QUBIT_MAX``
+     - 1
+     - dead data qubits, both graphs
+   * - ``cut[XFRAME, ZFRAME]``
+     - ``QUBIT_MAX``
+     - 1
+     - logical cut of each frame
+   * - ``valid_act[X, Z]``
+     - ``STAB_MAX``
+     - 1
+     - reference valid in the first stored round of an epoch
+   * - ``valid_prep[X, Z]``
+     - ``STAB_MAX``
+     - 1
+     - reference valid in the first stored round after reset or final readout
+
+Reset loads both banks with the default: ``d = w = MAX_DISTANCE``, every
+class 0, nothing dead, ``cut[XFRAME]`` on row 0, ``cut[ZFRAME]`` on column 0,
+and both reference-valid masks set for every position present at
+``MAX_DISTANCE``. Bank 0 is active and the epoch number is 0.
+
+5.2 Arming
+~~~~~~~~~~
+
+The host writes the shadow bank and ``ACT_ROUND`` and then sets
+``CTRL.ARM``. When that write completes in cycle ``T``, the arm state is
+VALIDATING in cycles ``T+1`` to ``T+4`` and, from cycle ``T+5``, PENDING if
+the bank is valid or IDLE with a rejection.
+The checks, in the order in which the first failure sets the reason code,
+are listed below.
+
+.. list-table:: Rejection reason codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - NONE
+     - no rejection since reset
+   * - 1
+     - DISTANCE
+     - distance even, below 3 or above ``MAX_DISTANCE``
+   * - 2
+     - WINDOW
+     - window 0 or above ``MAX_DISTANCE``
+   * - 3
+     - MASK
+     - a dead or reference-valid bit set for a position or qubit absent at
+       the distance
+   * - 4
+     - CUT
+     - a cut bit set for a qubit absent at the distance
+   * - 5
+     - PENDING
+     - ``CTRL.ARM`` written while the arm state is not IDLE
+   * - 6
+     - LATE
+     - a round at or after ``ACT_ROUND`` was already accepted
+   * - 7
+     - BUSY
+     - the shadow bank still has rounds of an earlier epoch awaiting records
+
+PENDING and BUSY are decided when ``CTRL.ARM`` is written, and a PENDING
+rejection leaves the armed bank as it was. LATE is decided by ingress as
+described below. Every rejection sets the REJECT error and the reason in
+``ARM_STATUS``. A rejected bank changes nothing else.
+
+5.3 Activation
+~~~~~~~~~~~~~~
+
+Ingress compares every first beat with the arm state as it stands in that
+cycle. A bank that becomes PENDING on the same clock edge that takes a first
+beat is compared from the next first beat on. While PENDING, at each first
+beat:
+
+1. If a round at or after ``ACT_ROUND`` has already been accepted, the arm
+   is rejected as LATE and the state returns to IDLE.
+2. Otherwise, if the round number of the packet is at or after
+   ``ACT_ROUND``, the packet claims the pending bank. If the packet is
+   accepted, the epoch switches with it: it becomes the first round of the
+   new epoch, the epoch number increments modulo 256, the pending bank
+   becomes active, and the ACTIVATION event is set. If the packet is
+   discarded, the claim ends and the bank stays PENDING.
+
+The epoch therefore switches only on an accepted round and only between two
+rounds.
+
+5.4 Disarming
+~~~~~~~~~~~~~
+
+``CTRL.DISARM`` returns a VALIDATING or PENDING arm state to IDLE from
+the cycle after the write completes. While a
+packet holds a claim, a disarm is held (``ARM_STATUS.DISARM_HELD``) until the
+packet is accepted, which activates the bank and drops the disarm, or
+discarded, which then completes the disarm. In IDLE a disarm does nothing.
+Writing ``ARM`` and ``DISARM`` together is an error.
+
+5.5 Bank locks
+~~~~~~~~~~~~~~
+
+A bank is locked while it is active, VALIDATING or PENDING, or while any
+accepted round of an epoch that used it still awaits its record. A write to
+the shadow window while the shadow bank is locked returns PSLVERR and
+changes nothing. ``ACT_ROUND`` is locked while the arm state is not IDLE.
+Every downstream unit reads configuration through the bank index of the
+round it is processing, so a record is decoded entirely under the epoch it
+carries.
+
+6 Register Map
+--------------
+
+6.1 Access
+~~~~~~~~~~
+
+Registers are 32 bits wide at word-aligned byte addresses. Every transfer
+completes in its first access cycle (``pready`` high) outside reset. In
+reset ``pready`` is low and a transfer waits. ``pslverr`` is returned, and
+nothing changes, for an unaligned or unmapped address, a write to a
+read-only register or to the active window, a write to a locked bank or
+locked ``ACT_ROUND``, and a ``CTRL`` write with both commands set. Write
+strobes select the bytes written. Reads of write-only bits return zero.
+
+6.2 Registers
+~~~~~~~~~~~~~
+
+The registers are listed below. Access types are RO (read only), RW, WO
+(write only, reads zero) and W1C (write one to clear).
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43514543
+     - block identifier
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - see fields
+     - [4:0] ``MAX_DISTANCE``, [15:8] ``POOL_DEPTH``, [23:16]
+       ``DESC_DEPTH``, [26:24] grow lanes
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - 0
+     - [0] ``ARM``, [1] ``DISARM``
+   * - 0x00C
+     - ``ACT_ROUND``
+     - RW
+     - 0
+     - activation round number
+   * - 0x010
+     - ``ARM_STATUS``
+     - RO
+     - 0
+     - [1:0] state (0 IDLE, 1 VALIDATING, 2 PENDING), [2] ``DISARM_HELD``,
+       [3] claim in progress, [7:4] last rejection reason, [8] active bank,
+       [9] bank 0 locked, [10] bank 1 locked
+   * - 0x014
+     - ``EPOCH``
+     - RO
+     - 0
+     - [7:0] epoch number, [8] active bank
+   * - 0x020
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [0] OVERRUN, [1] GAP, [2] DISCARD, [3] MALFORMED, [4] REJECT,
+       [5] BACKPRESSURE, [6] ACTIVATION
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [6:0] enable per ``ERR_STATUS`` bit
+   * - 0x030
+     - ``CNT_ACCEPTED``
+     - RO
+     - 0
+     - accepted rounds, dropped rounds included
+   * - 0x034
+     - ``CNT_RECORDS``
+     - RO
+     - 0
+     - records sent
+   * - 0x038
+     - ``CNT_DROPPED``
+     - RO
+     - 0
+     - dropped rounds
+   * - 0x03C
+     - ``CNT_DISCARDED``
+     - RO
+     - 0
+     - discarded packets
+   * - 0x040
+     - ``WORST_BACKLOG``
+     - RO
+     - 0
+     - largest number of accepted rounds awaiting records
+   * - 0x044
+     - ``WORST_LATENCY``
+     - RO
+     - 0
+     - largest commit latency in cycles
+   * - 0x048
+     - ``BACKLOG``
+     - RO
+     - 0
+     - accepted rounds awaiting records now
+   * - 0x400
+     - shadow window
+     - RW
+     - default
+     - shadow bank, layout below
+   * - 0x800
+     - active window
+     - RO
+     - default
+     - active bank, layout below
+
+Counters wrap at ``2**32``. The commit latency of a record is the number of
+cycles from the acceptance of the last round of its window to its last
+beat.
+
+6.3 Bank layout
+~~~~~~~~~~~~~~~
+
+Offsets are relative to the window base. Arrays are packed from bit 0 of
+the first word up, 16 entries a word for 2-bit fields and 32 for 1-bit
+fields. Entry ``e`` of a 1-bit array is bit ``e mod 32`` of word
+``e / 32``. Words past the end of an array and offsets between the arrays are
+unmapped. Bits past the last entry in the last word read zero and ignore
+writes.
+
+.. list-table:: Bank window layout
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Words at 17
+   * - 0x000
+     - [4:0] ``distance``, [12:8] ``window``
+     - 1
+   * - 0x040
+     - ``spatial_class[X]``
+     - 19
+   * - 0x0C0
+     - ``spatial_class[Z]``
+     - 19
+   * - 0x140
+     - ``time_class[X]``
+     - 9
+   * - 0x180
+     - ``time_class[Z]``
+     - 9
+   * - 0x1C0
+     - ``dead_stab[X]``
+     - 5
+   * - 0x1E0
+     - ``dead_stab[Z]``
+     - 5
+   * - 0x200
+     - ``dead_qubit``
+     - 10
+   * - 0x240
+     - ``cut[XFRAME]``
+     - 10
+   * - 0x280
+     - ``cut[ZFRAME]``
+     - 10
+   * - 0x2C0
+     - ``valid_act[X]``
+     - 5
+   * - 0x2E0
+     - ``valid_act[Z]``
+     - 5
+   * - 0x300
+     - ``valid_prep[X]``
+     - 5
+   * - 0x320
+     - ``valid_prep[Z]``
+     - 5
+
+The C header ``sw/include/cq_regs.h`` gives these addresses and fields.
+
+7 Records
+---------
+
+7.1 Format
+~~~~~~~~~~
+
+Every accepted round yields exactly one record, in round order. A record is
+a little-endian bit string of ``ceil((50 + 2*d*d)/64)`` beats (10 at
+``d = 17``), bit ``x`` in bit ``x mod 64`` of beat ``x / 64``, where ``d`` is
+the distance of the round. TLAST marks the last beat. The fields are listed
+below.
+
+.. list-table:: Record fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - round number
+   * - 39:32
+     - epoch number
+   * - 47:40
+     - status byte
+   * - 48
+     - logical X flip, parity of the X frame over ``cut[XFRAME]``
+   * - 49
+     - logical Z flip, parity of the Z frame over ``cut[ZFRAME]``
+   * - ``50 + q``
+     - X frame, qubit of dense index ``q = r*d + c``
+   * - ``50 + d*d + q``
+     - Z frame, qubit of dense index ``q``
+   * - above
+     - zero up to the end of the last beat
+
+7.2 Status byte
+~~~~~~~~~~~~~~~
+
+The status byte flags the conditions below.
+
+.. list-table:: Status byte
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - GAP
+     - the round was accepted with the gap flag
+   * - 1
+     - DISCARD
+     - a packet was discarded since the previous accepted round
+   * - 2
+     - HOLE
+     - the round was dropped, its frames are zero
+   * - 3
+     - SPAN
+     - the events of the round span a hole
+   * - 4
+     - TRANSITION
+     - the round is a transition round
+   * - 5
+     - CLOSURE
+     - the round was committed by a closure
+   * - 6
+     - FINAL
+     - the round is a final-readout round
+   * - 7
+     - reserved
+     - zero
+
+8 Errors and Interrupt
+----------------------
+
+Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
+an event and a clearing write meet in one cycle, the bit stays set. ``irq``
+is high while any bit of ``ERR_STATUS`` is set whose ``IRQ_ENABLE`` bit is
+set, from the cycle after the bit is set.
+
+.. list-table:: Error sources
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - OVERRUN
+     - a round dropped because the event pool was full
+   * - GAP
+     - a round accepted with the gap flag
+   * - DISCARD
+     - a repeated or stale round discarded
+   * - MALFORMED
+     - a packet of the wrong length, or an unconfirmed jump, discarded
+   * - REJECT
+     - a rejected arm
+   * - BACKPRESSURE
+     - a cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, out
+       of reset
+   * - ACTIVATION
+     - an epoch switch
+
+9 Reset
+-------
+
+Reset is synchronous and active low, and the whole block is in one clock
+domain. While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
+``pready`` and ``irq`` are low. Reset empties every queue, loses every round
+in flight without a record, clears the reference, the sequence state, the
+counters and the errors, and reloads both banks with the default. A record
+that was partly sent is cut off. From the first cycle after reset, the input
+takes beats and the APB completes transfers. The decoder starts its first
+window once its internal memories are initialized, which takes fewer than
+``2 * 2*MAX_DISTANCE*STAB_MAX`` cycles, while rounds collect in the pool.
+
+10 Ordering of Simultaneous Requests
+------------------------------------
+
+Where two requests meet on one state in one cycle, the outcome is listed
+below.
+
+.. list-table:: Simultaneous requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``CTRL.ARM`` validation completing and a first beat in one cycle
+     - the first beat does not see the new bank
+   * - ``CTRL.DISARM`` and a first beat that claims the pending bank
+     - the claim is taken first and the disarm is held
+   * - ``CTRL.DISARM`` while a claim is held
+     - held until the packet resolves
+   * - ``CTRL.ARM`` while VALIDATING or PENDING
+     - rejected with PENDING, the armed bank is kept
+   * - write to the shadow window and the activation of that bank
+     - cannot meet, the pending bank is locked
+   * - ``ERR_STATUS`` write-one-to-clear and a new event on the same bit
+     - the bit stays set
+   * - last record of an epoch retiring and a shadow write
+     - the write sees the lock as it stood before the retirement
+   * - reset and any transfer
+     - the transfer is lost

@@ -1,0 +1,31 @@
+// =============================================================================
+// cq_files.f  Source list shared by every build
+// =============================================================================
+rtl/cq_pkg.sv
+rtl/if/cq_bank_if.sv
+rtl/if/cq_arm_if.sv
+rtl/if/cq_desc_if.sv
+rtl/if/cq_defect_if.sv
+rtl/if/cq_carry_if.sv
+rtl/if/cq_graph_if.sv
+rtl/if/cq_uf_if.sv
+rtl/if/cq_edge_if.sv
+rtl/if/cq_correction_if.sv
+rtl/if/cq_commit_if.sv
+rtl/if/cq_record_if.sv
+rtl/if/cq_status_if.sv
+rtl/if/cq_reg_if.sv
+rtl/common/cq_sram_1p.sv
+rtl/common/cq_sram_2p.sv
+rtl/common/cq_fifo.sv
+rtl/units/cq_ingress.sv
+rtl/units/cq_cfg.sv
+rtl/units/cq_status.sv
+rtl/units/cq_window.sv
+rtl/units/cq_graph.sv
+rtl/units/cq_uf.sv
+rtl/units/cq_grow.sv
+rtl/units/cq_peel.sv
+rtl/units/cq_frame.sv
+rtl/units/cq_egress.sv
+rtl/cq_top.sv
