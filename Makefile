@@ -1,0 +1,37 @@
+# =============================================================================
+# Makefile  Lint, elaboration, test and synthesis targets
+# =============================================================================
+
+TOP        ?= cq_top
+FILE_LISTS ?= rtl/cq_d17.f rtl/cq_d5.f
+BUILD      := build
+WAIVERS    := rtl/lint_waivers.vlt
+
+# Yosys's abc hangs on a long TMPDIR
+export TMPDIR := /tmp
+
+.PHONY: lint elab test synth clean
+
+lint:
+	@for list in $(FILE_LISTS); do \
+	  echo "lint $$list"; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list --top-module $(TOP) || exit 1; \
+	  slang -q -f $$list --top $(TOP) || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for list in $(FILE_LISTS); do \
+	  echo "elab $$list"; \
+	  ELAB_FILE_LIST=$$list ELAB_TOP=$(TOP) \
+	    yosys -q -l $(BUILD)/elab/$$(basename $$list .f).log -c syn/elab.tcl || exit 1; \
+	done
+
+test:
+	$(MAKE) -C dv test
+
+synth:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,158 @@
+// =============================================================================
+// sram_2p_bench.sv  Random traffic and checking for cq_sram_2p
+// =============================================================================
+
+module sram_2p_bench #(
+    parameter int WORDS  = 64,
+    parameter int WIDTH  = 64,
+    parameter int CYCLES = 20000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int AddressWidth = $clog2(WORDS);
+  localparam int ReadLatency = 2;
+  localparam int PhaseCycles = 500;
+
+  logic                    read_enable;
+  logic [AddressWidth-1:0] read_address;
+  logic [       WIDTH-1:0] read_data;
+  logic                    write_enable;
+  logic [AddressWidth-1:0] write_address;
+  logic [       WIDTH-1:0] write_data;
+
+  cq_sram_2p #(
+      .WORDS(WORDS),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk          (clk),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (read_data),
+      .write_enable (write_enable),
+      .write_address(write_address),
+      .write_data   (write_data)
+  );
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  int read_percent;
+  int write_percent;
+  int collision_percent;
+  int hot_base;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] word = '0;
+    for (int offset = 0; offset < WIDTH; offset += 32) begin
+      word = {word[WIDTH-1:0], $urandom()};
+    end
+    return word[WIDTH-1:0];
+  endfunction
+
+  function automatic logic [AddressWidth-1:0] random_address();
+    if ($urandom_range(1, 0) == 0) begin
+      return AddressWidth'((hot_base + $urandom_range(3, 0)) % WORDS);
+    end
+    return AddressWidth'($urandom_range(WORDS - 1, 0));
+  endfunction
+
+  // ===========================================================================
+  // Reference model and checking
+  // ===========================================================================
+
+  logic [WIDTH-1:0] model       [      WORDS];
+  bit               known       [      WORDS];
+  bit               expect_valid[ReadLatency];
+  logic [WIDTH-1:0] expect_data [ReadLatency];
+  int               cycle;
+  int               checked;
+  int               collisions;
+
+  initial begin
+    done          = 1'b0;
+    errors        = 0;
+    checked       = 0;
+    collisions    = 0;
+    cycle         = 0;
+    read_enable   = 1'b0;
+    read_address  = '0;
+    write_enable  = 1'b0;
+    write_address = '0;
+    write_data    = '0;
+    hot_base      = 0;
+    for (int index = 0; index < WORDS; index++) begin
+      known[index] = 1'b0;
+    end
+    for (int stage = 0; stage < ReadLatency; stage++) begin
+      expect_valid[stage] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [AddressWidth-1:0] next_write_address;
+
+    if (!done) begin
+      if (expect_valid[ReadLatency-1]) begin
+        checked++;
+        if (read_data !== expect_data[ReadLatency-1]) begin
+          errors++;
+          $error("cq_sram_2p %0dx%0d cycle %0d: read %h, expected %h", WORDS, WIDTH, cycle,
+                 read_data, expect_data[ReadLatency-1]);
+        end
+      end
+
+      // The read samples the array before this cycle's write
+      for (int stage = ReadLatency - 1; stage > 0; stage--) begin
+        expect_valid[stage] = expect_valid[stage-1];
+        expect_data[stage]  = expect_data[stage-1];
+      end
+      expect_valid[0] = read_enable && known[read_address];
+      expect_data[0]  = model[read_address];
+      if (read_enable && write_enable && read_address == write_address && known[read_address]) begin
+        collisions++;
+      end
+
+      if (write_enable) begin
+        model[write_address] = write_data;
+        known[write_address] = 1'b1;
+      end
+
+      // Next requests
+      if (cycle % PhaseCycles == 0) begin
+        read_percent      = $urandom_range(100, 20);
+        write_percent     = $urandom_range(100, 20);
+        collision_percent = $urandom_range(50, 0);
+      end
+      if (cycle % 64 == 0) begin
+        hot_base = $urandom_range(WORDS - 1, 0);
+      end
+      if (cycle < CYCLES) begin
+        next_write_address = random_address();
+        write_enable  <= ($urandom_range(99, 0) < write_percent);
+        write_address <= next_write_address;
+        write_data    <= random_word();
+        read_enable   <= ($urandom_range(99, 0) < read_percent);
+        if ($urandom_range(99, 0) < collision_percent) begin
+          read_address <= next_write_address;
+        end else begin
+          read_address <= random_address();
+        end
+      end else begin
+        read_enable  <= 1'b0;
+        write_enable <= 1'b0;
+      end
+
+      cycle++;
+      if (cycle == CYCLES + ReadLatency + 1) begin
+        done <= 1'b1;
+        $display("cq_sram_2p %0dx%0d: %0d reads checked, %0d on a same-cycle write, %0d errors",
+                 WORDS, WIDTH, checked, collisions, errors);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+# =============================================================================
+# config.mk  OpenROAD flow configuration for cq_top
+# =============================================================================
+
+CQ_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CQ_FILE_LIST ?= $(CQ_ROOT)/rtl/cq_d17.f
+
+# =============================================================================
+# Design
+# =============================================================================
+
+# Paths in the file lists are relative to the repository root, and nested
+# lists (-f) are followed. The checker modules and their binds are left out,
+# because they only simulate.
+CQ_LIST_ITEMS := $(shell cd $(CQ_ROOT) && expand() { \
+                   local previous=; \
+                   for item in $$(sed -e 's://.*::' "$$1"); do \
+                     if [ "$$previous" = "-f" ]; then expand "$$item"; \
+                     elif [ "$$item" != "-f" ]; then echo "$$item"; fi; \
+                     previous="$$item"; \
+                   done; }; expand $(CQ_FILE_LIST))
+CQ_SOURCES    := $(filter-out rtl/check/%,$(filter %.sv %.v,$(CQ_LIST_ITEMS)))
+CQ_INCLUDES   := $(patsubst +incdir+%,%,$(filter +incdir+%,$(CQ_LIST_ITEMS)))
+CQ_DEFINES    := $(filter +define+%,$(CQ_LIST_ITEMS))
+
+export DESIGN_NAME          = cq_top
+export DESIGN_NICKNAME      = cq_top
+export PLATFORM             = ihp-sg13g2
+export VERILOG_FILES        = $(addprefix $(CQ_ROOT)/,$(CQ_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(CQ_ROOT)/,$(CQ_INCLUDES))
+export VERILOG_DEFINES      = $(CQ_DEFINES)
+export VERILOG_TOP_PARAMS   = MAX_DISTANCE 17
+export SDC_FILE             = $(CQ_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export CORNERS              = slow fast
+
+# =============================================================================
+# SRAM macros
+# =============================================================================
+
+CQ_SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+CQ_SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist \
+                 RM_IHPSG13_1P_256x8_c3_bm_bist \
+                 RM_IHPSG13_1P_256x16_c2_bm_bist \
+                 RM_IHPSG13_1P_256x32_c2_bm_bist \
+                 RM_IHPSG13_1P_256x48_c2_bm_bist \
+                 RM_IHPSG13_1P_256x64_c2_bm_bist \
+                 RM_IHPSG13_1P_512x8_c3_bm_bist \
+                 RM_IHPSG13_1P_512x16_c2_bm_bist \
+                 RM_IHPSG13_1P_512x32_c2_bm_bist \
+                 RM_IHPSG13_1P_512x64_c2_bm_bist \
+                 RM_IHPSG13_1P_1024x8_c2_bm_bist \
+                 RM_IHPSG13_1P_1024x16_c2_bm_bist \
+                 RM_IHPSG13_1P_1024x32_c2_bm_bist \
+                 RM_IHPSG13_1P_1024x64_c2_bm_bist \
+                 RM_IHPSG13_2P_64x22_c2 \
+                 RM_IHPSG13_2P_64x32_c2 \
+                 RM_IHPSG13_2P_256x8_c2_bm_bist \
+                 RM_IHPSG13_2P_256x16_c2_bm_bist \
+                 RM_IHPSG13_2P_256x32_c2_bm_bist \
+                 RM_IHPSG13_2P_512x8_c2_bm_bist \
+                 RM_IHPSG13_2P_512x16_c2_bm_bist \
+                 RM_IHPSG13_2P_512x32_c2_bm_bist \
+                 RM_IHPSG13_2P_1024x16_c2_bm_bist \
+                 RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(CQ_SRAM_MACROS),$(CQ_SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(CQ_SRAM_MACROS),$(CQ_SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(CQ_SRAM_MACROS),$(CQ_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(CQ_SRAM_MACROS),$(CQ_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(CQ_SRAM_MACROS),$(CQ_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# =============================================================================
+# Floorplan and layout
+# =============================================================================
+
+# The power ring needs the core 20 um inside the die
+export CORE_UTILIZATION  = 40
+export CORE_MARGIN       = 20
+export PLACE_DENSITY     = 0.60
+export HOLD_SLACK_MARGIN = 0.2
+export PDN_TCL           = $(CQ_ROOT)/syn/pdn.tcl
