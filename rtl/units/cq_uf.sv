@@ -1,0 +1,366 @@
+// =============================================================================
+// cq_uf.sv  Banked union-find root table of one graph
+// =============================================================================
+
+module cq_uf
+  import cq_pkg::*;
+  import cq_uf_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+          cq_uf_if.uf uf_if
+);
+
+  if (UF_STRIDE == 0) begin : g_stride_guard
+    $error("no bank stride separates the ends of every edge");
+  end
+
+  // ===========================================================================
+  // Initialization and generations
+  // ===========================================================================
+
+  // A word belongs to the decode whose generation tag it carries. The
+  // generation only advances while the previous scrub pass started fewer than
+  // UF_GEN_LIMIT generations ago, because then no member word left over from
+  // an older decode can carry the new tag. Requests wait while it is held.
+  logic [UF_BANKS-1:0] bank_init_done;
+  logic [UF_BANKS-1:0] bank_scrub_done;
+  logic                init_done;
+  logic [UF_TAG_W-1:0] generation;
+  logic [UF_TAG_W-1:0] since_previous;
+  logic [UF_TAG_W-1:0] since_current;
+  logic                advance_pending;
+  logic                advance;
+  logic                pass_complete;
+
+  assign pass_complete = &bank_scrub_done;
+  assign advance       = (uf_if.decode_start || advance_pending) && init_done
+                       && (since_previous != UF_TAG_W'(UF_GEN_LIMIT));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done       <= 1'b0;
+      generation      <= '0;
+      since_previous  <= '0;
+      since_current   <= '0;
+      advance_pending <= 1'b0;
+    end else begin
+      init_done <= &bank_init_done;
+
+      if (advance) begin
+        generation      <= generation + 1'b1;
+        advance_pending <= 1'b0;
+      end else if (uf_if.decode_start) begin
+        advance_pending <= 1'b1;
+      end
+
+      if (pass_complete) begin
+        since_previous <= since_current + UF_TAG_W'(advance);
+        since_current  <= UF_TAG_W'(advance);
+      end else if (advance) begin
+        since_previous <= since_previous + 1'b1;
+        since_current  <= since_current + 1'b1;
+      end
+    end
+  end
+
+  assign uf_if.init_done = init_done;
+
+  // ===========================================================================
+  // Request ports
+  // ===========================================================================
+
+  logic       [ UF_PORTS-1:0] port_valid;
+  logic       [ UF_PORTS-1:0] port_ready;
+  cq_uf_req_t [ UF_PORTS-1:0] port_req;
+  logic       [UF_PORT_W-1:0] round_robin;
+  logic                       open;
+  logic                       accept;
+  logic       [UF_PORT_W-1:0] accept_port;
+  cq_uf_req_t                 accept_req;
+  logic       [ UF_ENTRY_W:0] count;
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane_port
+    assign port_valid[lane]       = uf_if.lane_valid[lane];
+    assign port_req[lane]         = uf_if.lane_req[lane];
+    assign uf_if.lane_ready[lane] = port_ready[lane];
+  end
+
+  assign port_valid[UF_PEEL_PORT] = uf_if.peel_valid;
+  assign port_req[UF_PEEL_PORT].op = UF_FIND;
+  assign port_req[UF_PEEL_PORT].a = uf_if.peel_vertex;
+  assign port_req[UF_PEEL_PORT].b = '0;
+  assign port_req[UF_PEEL_PORT].edge_index = EDGE_NW;
+  assign uf_if.peel_ready = port_ready[UF_PEEL_PORT];
+
+  assign open = init_done && !advance_pending && !uf_if.decode_start
+              && (count != (UF_ENTRY_W + 1)'(UF_ENTRIES));
+
+  // One request per cycle, round robin from the port after the last winner
+  always_comb begin
+    logic taken;
+
+    taken       = 1'b0;
+    port_ready  = '0;
+    accept_port = round_robin;
+    for (int offset = 0; offset < UF_PORTS; offset++) begin
+      int port;
+      port = int'(round_robin) + offset;
+      if (port >= UF_PORTS) port -= UF_PORTS;
+      if (!taken) begin
+        port_ready[port] = open;
+        accept_port      = UF_PORT_W'(port);
+      end
+      if (port_valid[port]) taken = 1'b1;
+    end
+    accept     = open && taken;
+    accept_req = port_req[accept_port];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_robin <= '0;
+    end else if (accept) begin
+      round_robin <= (int'(accept_port) == UF_PORTS - 1) ? '0 : accept_port + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Request table
+  // ===========================================================================
+
+  logic       [UF_ENTRY_W-1:0]                head;
+  logic       [UF_ENTRY_W-1:0]                tail;
+  cq_uf_req_t [UF_ENTRIES-1:0]                entry_req;
+  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_port;
+  logic                                       commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else begin
+      if (accept) tail <= tail + 1'b1;
+      if (commit) head <= head + 1'b1;
+      if (accept && !commit) count <= count + 1'b1;
+      else if (commit && !accept) count <= count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      entry_req[tail]  <= accept_req;
+      entry_port[tail] <= accept_port;
+    end
+  end
+
+  // ===========================================================================
+  // Walkers
+  // ===========================================================================
+
+  // Walker w = 2*entry + side follows operand a (side 0) or b (side 1)
+  logic         [UF_WALKERS-1:0]                  walker_start;
+  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_start_vertex;
+  logic         [UF_WALKERS-1:0]                  walker_retire;
+  logic         [UF_WALKERS-1:0]                  walker_request;
+  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_current;
+  logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_bank;
+  logic         [UF_WALKERS-1:0]                  walker_grant;
+  logic         [UF_WALKERS-1:0]                  walker_halve_valid;
+  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_halve_addr;
+  logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_halve_bank;
+  cq_uf_word_t  [UF_WALKERS-1:0]                  walker_halve_word;
+  logic         [UF_WALKERS-1:0]                  walker_done;
+  cq_uf_word_t  [UF_WALKERS-1:0]                  walker_word;
+  logic         [UF_WALKERS-1:0]                  walker_start_defect;
+
+  logic         [  UF_BANKS-1:0]                  read_valid;
+  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id;
+  logic         [  UF_BANKS-1:0]                  return_valid;
+  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] return_id;
+  cq_uf_word_t  [  UF_BANKS-1:0]                  return_word;
+  cq_uf_write_t [           1:0]                  writes;
+
+  for (genvar entry = 0; entry < UF_ENTRIES; entry++) begin : g_entry
+    for (genvar side = 0; side < UF_SIDES; side++) begin : g_side
+      localparam int Walker = entry * UF_SIDES + side;
+
+      logic [UF_ENTRY_W-1:0] index;
+      logic                  wanted;
+
+      assign index = UF_ENTRY_W'(entry);
+      assign wanted = (side == 0) ? (accept_req.op != UF_DEFECT) : (accept_req.op == UF_UNION);
+
+      assign walker_start[Walker] = accept && (tail == index) && wanted;
+      assign walker_start_vertex[Walker] = (side == 0) ? accept_req.a.addr : accept_req.b.addr;
+      assign walker_retire[Walker] = commit && (head == index);
+      assign walker_bank[Walker] = uf_bank(walker_current[Walker]);
+      assign walker_halve_bank[Walker] = uf_bank(walker_halve_addr[Walker]);
+      assign walker_grant[Walker]        = read_valid[walker_bank[Walker]]
+                                         && (read_id[walker_bank[Walker]] == UF_WALKER_W'(Walker));
+
+      cq_uf_walker #(
+          .ID(Walker)
+      ) u_walker (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .generation  (generation),
+          .start       (walker_start[Walker]),
+          .start_vertex(walker_start_vertex[Walker]),
+          .retire      (walker_retire[Walker]),
+          .read_request(walker_request[Walker]),
+          .current     (walker_current[Walker]),
+          .read_grant  (walker_grant[Walker]),
+          .return_valid(return_valid),
+          .return_id   (return_id),
+          .return_word (return_word),
+          .snoop       (writes),
+          .halve_valid (walker_halve_valid[Walker]),
+          .halve_addr  (walker_halve_addr[Walker]),
+          .halve_word  (walker_halve_word[Walker]),
+          .done        (walker_done[Walker]),
+          .word        (walker_word[Walker]),
+          .start_defect(walker_start_defect[Walker])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Bank scheduling
+  // ===========================================================================
+
+  // Each bank reads for the oldest walker that waits on it, so a bank conflict
+  // only delays the younger request. The request vector is rotated to put the
+  // head first, then priority encoded.
+  always_comb begin
+    logic [UF_WALKER_W-1:0] offset;
+
+    offset     = {head, 1'b0};
+    read_valid = '0;
+    read_id    = '0;
+    for (int bank = 0; bank < UF_BANKS; bank++) begin
+      logic [ UF_WALKERS-1:0] wanting;
+      logic [ UF_WALKERS-1:0] rotated;
+      logic [UF_WALKER_W-1:0] first;
+
+      for (int walker = 0; walker < UF_WALKERS; walker++) begin
+        wanting[walker] = walker_request[walker] && (walker_bank[walker] == UF_BANK_W'(bank));
+      end
+      rotated = UF_WALKERS'({wanting, wanting} >> offset);
+      first   = '0;
+      for (int age = UF_WALKERS - 1; age >= 0; age--) begin
+        if (rotated[age]) first = UF_WALKER_W'(age);
+      end
+      read_valid[bank] = |wanting;
+      read_id[bank]    = first + offset;
+    end
+  end
+
+  // One halving write per bank and cycle, the rest are dropped
+  logic        [UF_BANKS-1:0]               halve_valid;
+  logic        [UF_BANKS-1:0][VERTEX_W-1:0] halve_addr;
+  cq_uf_word_t [UF_BANKS-1:0]               halve_word;
+  // Dropped halving writes are only counted by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [UF_BANKS-1:0]               halve_accept;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    halve_valid = '0;
+    halve_addr  = '0;
+    halve_word  = '0;
+    for (int bank = 0; bank < UF_BANKS; bank++) begin
+      for (int walker = 0; walker < UF_WALKERS; walker++) begin
+        if (!halve_valid[bank] && walker_halve_valid[walker]
+            && (walker_halve_bank[walker] == UF_BANK_W'(bank))) begin
+          halve_valid[bank] = 1'b1;
+          halve_addr[bank]  = walker_halve_addr[walker];
+          halve_word[bank]  = walker_halve_word[walker];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  logic        [UF_BANKS-1:0]               bank_write_valid;
+  logic        [UF_BANKS-1:0][VERTEX_W-1:0] bank_write_vertex;
+  cq_uf_word_t [UF_BANKS-1:0]               bank_write_data;
+
+  for (genvar bank = 0; bank < UF_BANKS; bank++) begin : g_bank
+    cq_uf_bank u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .generation   (generation),
+        .flush        (advance),
+        .read_valid   (read_valid[bank]),
+        .read_word    (uf_word(walker_current[read_id[bank]])),
+        .read_id      (read_id[bank]),
+        .return_valid (return_valid[bank]),
+        .return_id    (return_id[bank]),
+        .return_word  (return_word[bank]),
+        .commit_valid (bank_write_valid[bank]),
+        .commit_word  (uf_word(bank_write_vertex[bank])),
+        .commit_data  (bank_write_data[bank]),
+        .halve_valid  (halve_valid[bank]),
+        .halve_word   (uf_word(halve_addr[bank])),
+        .halve_data   (halve_word[bank]),
+        .halve_accept (halve_accept[bank]),
+        .init_done    (bank_init_done[bank]),
+        .scrub_restart(pass_complete),
+        .scrub_done   (bank_scrub_done[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+
+  // Requests take effect in the order they were accepted. The commit stage is
+  // the only writer of roots and new members, and every walker snoops its
+  // writes, which is how two unions that meet on one root are kept apart.
+
+  logic                         rsp_valid;
+  logic       [  UF_PORT_W-1:0] rsp_port;
+  cq_uf_rsp_t                   rsp;
+  logic       [UF_WALKER_W-1:0] head_walker;
+
+  assign head_walker = {head, 1'b0};
+
+  cq_uf_commit u_commit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .generation       (generation),
+      .head_valid       (count != '0),
+      .head_req         (entry_req[head]),
+      .head_port        (entry_port[head]),
+      .side_done        (walker_done[head_walker+:UF_SIDES]),
+      .side_vertex      (walker_current[head_walker+:UF_SIDES]),
+      .side_word        (walker_word[head_walker+:UF_SIDES]),
+      .start_defect     (walker_start_defect[head_walker]),
+      .commit           (commit),
+      .writes           (writes),
+      .bank_write_valid (bank_write_valid),
+      .bank_write_vertex(bank_write_vertex),
+      .bank_write_data  (bank_write_data),
+      .rsp_valid        (rsp_valid),
+      .rsp_port         (rsp_port),
+      .rsp              (rsp)
+  );
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane_rsp
+    assign uf_if.lane_rsp_valid[lane] = rsp_valid && (rsp_port == UF_PORT_W'(lane));
+    assign uf_if.lane_rsp[lane]       = rsp;
+  end
+
+  assign uf_if.peel_rsp_valid = rsp_valid && (rsp_port == UF_PORT_W'(UF_PEEL_PORT));
+  assign uf_if.peel_rsp       = rsp;
+
+endmodule

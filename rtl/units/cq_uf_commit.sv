@@ -1,0 +1,292 @@
+// =============================================================================
+// cq_uf_commit.sv  In-order commit of root table requests
+// =============================================================================
+
+module cq_uf_commit
+  import cq_pkg::*;
+  import cq_uf_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic         [ UF_TAG_W-1:0]               generation,
+    input  logic                                       head_valid,
+    input  cq_uf_req_t                                 head_req,
+    input  logic         [UF_PORT_W-1:0]               head_port,
+    input  logic         [ UF_SIDES-1:0]               side_done,
+    input  logic         [ UF_SIDES-1:0][VERTEX_W-1:0] side_vertex,
+    input  cq_uf_word_t  [ UF_SIDES-1:0]               side_word,
+    input  logic                                       start_defect,
+    output logic                                       commit,
+    output cq_uf_write_t [          1:0]               writes,
+    output logic         [ UF_BANKS-1:0]               bank_write_valid,
+    output logic         [ UF_BANKS-1:0][VERTEX_W-1:0] bank_write_vertex,
+    output cq_uf_word_t  [ UF_BANKS-1:0]               bank_write_data,
+    output logic                                       rsp_valid,
+    output logic         [UF_PORT_W-1:0]               rsp_port,
+    output cq_uf_rsp_t                                 rsp
+);
+
+  localparam int SideA = 0;
+  localparam int SideB = 1;
+
+  // ===========================================================================
+  // Write slots
+  // ===========================================================================
+
+  // Both slots reach the banks in the cycle after the commit. When they share
+  // a bank the second one waits a cycle and no commit takes place, but both
+  // stay visible to the snoop until they are written.
+  logic split;
+
+  assign split = writes[0].valid && writes[1].valid && (uf_bank(
+      writes[0].addr
+  ) == uf_bank(
+      writes[1].addr
+  ));
+
+  always_comb begin
+    bank_write_valid  = '0;
+    bank_write_vertex = '0;
+    bank_write_data   = '0;
+    for (int slot = 1; slot >= 0; slot--) begin
+      if (writes[slot].valid && !(slot == 1 && split)) begin
+        bank_write_valid[uf_bank(writes[slot].addr)]  = 1'b1;
+        bank_write_vertex[uf_bank(writes[slot].addr)] = writes[slot].addr;
+        bank_write_data[uf_bank(writes[slot].addr)]   = writes[slot].word;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+
+  // The previous commit is written in this cycle and the walkers only see it
+  // at the next edge, so the head takes it from the slots directly. This is
+  // what lets unions on one root commit back to back.
+  cq_uf_word_t  [UF_SIDES-1:0] current;
+  logic         [UF_SIDES-1:0] live;
+  logic         [UF_SIDES-1:0] root;
+  logic         [UF_SIDES-1:0] settled;
+  cq_uf_state_t [UF_SIDES-1:0] state;
+
+  always_comb begin
+    for (int side = 0; side < UF_SIDES; side++) begin
+      current[side] = side_word[side];
+      for (int slot = 0; slot < 2; slot++) begin
+        if (writes[slot].valid && (writes[slot].addr == side_vertex[side])) begin
+          current[side] = writes[slot].word;
+        end
+      end
+      live[side]    = uf_live(current[side], generation);
+      root[side]    = live[side] && current[side].root;
+      settled[side] = side_done[side] && (!live[side] || current[side].root);
+      state[side]   = current[side].payload.state;
+    end
+  end
+
+  // ===========================================================================
+  // Operation
+  // ===========================================================================
+
+  logic                        ready;
+  cq_uf_write_t [         1:0] writes_next;
+  cq_uf_rsp_t                  rsp_next;
+  logic                        a_wins;
+  logic                        anchor_lower;
+  logic         [VERTEX_W-1:0] winner;
+  logic         [VERTEX_W-1:0] loser;
+  cq_uf_state_t                merged;
+  cq_uf_state_t                bounded;
+  cq_uf_state_t                joined;
+  cq_uf_state_t                fresh;
+  cq_anchor_t                  offered;
+
+  always_comb begin
+    unique case (head_req.op)
+      UF_DEFECT: ready = 1'b1;
+      UF_UNION:  ready = settled[SideA] && settled[SideB];
+      default:   ready = settled[SideA];
+    endcase
+  end
+
+  assign commit = head_valid && ready && !split;
+
+  // New singleton
+  always_comb begin
+    fresh              = '0;
+    fresh.size         = SIZE_W'(1);
+    fresh.parity       = 1'b1;
+    fresh.lowest_layer = head_req.a.layer;
+  end
+
+  // Union by size, the lower root staying on equal sizes
+  always_comb begin
+    a_wins = (state[SideA].size > state[SideB].size)
+           || ((state[SideA].size == state[SideB].size) && (side_vertex[SideA] < side_vertex[SideB]));
+    winner = a_wins ? side_vertex[SideA] : side_vertex[SideB];
+    loser = a_wins ? side_vertex[SideB] : side_vertex[SideA];
+
+    merged = state[SideA];
+    merged.size = state[SideA].size + state[SideB].size;
+    merged.parity = state[SideA].parity ^ state[SideB].parity;
+    merged.boundary = state[SideA].boundary || state[SideB].boundary;
+    if (!state[SideA].anchor.valid
+        || (state[SideB].anchor.valid
+            && ({state[SideB].anchor.vertex.addr, state[SideB].anchor.edge_index}
+                < {state[SideA].anchor.vertex.addr, state[SideA].anchor.edge_index}))) begin
+      merged.anchor = state[SideB].anchor;
+    end
+    if (state[SideB].lowest_layer < state[SideA].lowest_layer) begin
+      merged.lowest_layer = state[SideB].lowest_layer;
+    end
+  end
+
+  // Non-member joining the cluster of a
+  always_comb begin
+    joined      = state[SideA];
+    joined.size = state[SideA].size + 1'b1;
+    if (head_req.b.layer < state[SideA].lowest_layer) joined.lowest_layer = head_req.b.layer;
+  end
+
+  // Boundary edge of a, anchored when lower than the current anchor
+  always_comb begin
+    offered = '0;
+    offered.valid = 1'b1;
+    offered.vertex = head_req.a;
+    offered.edge_index = head_req.edge_index;
+    anchor_lower       = !state[SideA].anchor.valid
+                       || ({head_req.a.addr, head_req.edge_index}
+                           < {state[SideA].anchor.vertex.addr, state[SideA].anchor.edge_index});
+    bounded = state[SideA];
+    bounded.boundary = 1'b1;
+    if (anchor_lower) bounded.anchor = offered;
+  end
+
+  always_comb begin
+    logic a_defect;
+
+    writes_next = '0;
+    rsp_next    = '0;
+
+    // The operand keeps its own defect bit unless it is the root itself
+    a_defect = (side_vertex[SideA] == head_req.a.addr) ? current[SideA].defect : start_defect;
+    if (root[SideA]) begin
+      rsp_next.member            = 1'b1;
+      rsp_next.defect            = a_defect;
+      rsp_next.root.root         = side_vertex[SideA];
+      rsp_next.root.size         = state[SideA].size;
+      rsp_next.root.parity       = state[SideA].parity;
+      rsp_next.root.boundary     = state[SideA].boundary;
+      rsp_next.root.anchor       = state[SideA].anchor;
+      rsp_next.root.lowest_layer = state[SideA].lowest_layer;
+    end
+
+    unique case (head_req.op)
+      UF_DEFECT: begin
+        writes_next[0].valid = 1'b1;
+        writes_next[0].addr = head_req.a.addr;
+        writes_next[0].word = uf_root_word(generation, 1'b1, fresh);
+        rsp_next.member = 1'b1;
+        rsp_next.defect = 1'b1;
+        rsp_next.root = '{
+            root: head_req.a.addr,
+            size: fresh.size,
+            parity: fresh.parity,
+            boundary: fresh.boundary,
+            anchor: fresh.anchor,
+            lowest_layer: fresh.lowest_layer
+        };
+        rsp_next.active_delta = 3'sd1;
+      end
+
+      UF_BOUNDARY: begin
+        if (root[SideA]) begin
+          writes_next[0].valid = 1'b1;
+          writes_next[0].addr = side_vertex[SideA];
+          writes_next[0].word = uf_root_word(generation, current[SideA].defect, bounded);
+          rsp_next.root.boundary = 1'b1;
+          rsp_next.root.anchor = bounded.anchor;
+          rsp_next.active_delta = uf_active(state[SideA]) ? -3'sd1 : 3'sd0;
+        end
+      end
+
+      UF_UNION: begin
+        if (root[SideA] && !live[SideB]) begin
+          writes_next[0].valid       = 1'b1;
+          writes_next[0].addr        = side_vertex[SideB];
+          writes_next[0].word        = uf_child_word(generation, 1'b0, side_vertex[SideA]);
+          writes_next[1].valid       = 1'b1;
+          writes_next[1].addr        = side_vertex[SideA];
+          writes_next[1].word        = uf_root_word(generation, current[SideA].defect, joined);
+          rsp_next.root.size         = joined.size;
+          rsp_next.root.lowest_layer = joined.lowest_layer;
+          rsp_next.joined            = 1'b1;
+        end else if (root[SideA] && (side_vertex[SideA] != side_vertex[SideB])) begin
+          writes_next[0].valid = 1'b1;
+          writes_next[0].addr = loser;
+          writes_next[0].word =
+              uf_child_word(generation, current[a_wins?SideB : SideA].defect, winner);
+          writes_next[1].valid = 1'b1;
+          writes_next[1].addr = winner;
+          writes_next[1].word =
+              uf_root_word(generation, current[a_wins?SideA : SideB].defect, merged);
+          rsp_next.root = '{
+              root: winner,
+              size: merged.size,
+              parity: merged.parity,
+              boundary: merged.boundary,
+              anchor: merged.anchor,
+              lowest_layer: merged.lowest_layer
+          };
+          rsp_next.active_delta =
+              3'(signed'({2'b00, uf_active(merged)}) - signed'({2'b00, uf_active(state[SideA])}) -
+                 signed'({2'b00, uf_active(state[SideB])}));
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes[0].valid <= 1'b0;
+      writes[1].valid <= 1'b0;
+      rsp_valid       <= 1'b0;
+    end else begin
+      if (split) begin
+        writes[0].valid <= 1'b1;
+        writes[1].valid <= 1'b0;
+      end else if (commit) begin
+        writes[0].valid <= writes_next[0].valid;
+        writes[1].valid <= writes_next[1].valid;
+      end else begin
+        writes[0].valid <= 1'b0;
+        writes[1].valid <= 1'b0;
+      end
+      rsp_valid <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split) begin
+      writes[0].addr <= writes[1].addr;
+      writes[0].word <= writes[1].word;
+    end else if (commit) begin
+      writes[0].addr <= writes_next[0].addr;
+      writes[0].word <= writes_next[0].word;
+      writes[1].addr <= writes_next[1].addr;
+      writes[1].word <= writes_next[1].word;
+    end
+    if (commit) begin
+      rsp_port <= head_port;
+      rsp      <= rsp_next;
+    end
+  end
+
+endmodule

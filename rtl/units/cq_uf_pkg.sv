@@ -1,0 +1,163 @@
+// =============================================================================
+// cq_uf_pkg.sv  Root table word, bank map and sizes
+// =============================================================================
+
+package cq_uf_pkg;
+  import cq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Table and pipeline sizes
+  // ---------------------------------------------------------------------------
+  localparam int UF_BANKS = 8;
+  localparam int UF_BANK_W = 3;
+  localparam int UF_BANK_WORDS = (VERTEX_MAX + UF_BANKS - 1) / UF_BANKS;
+  localparam int UF_WORD_W = $clog2(UF_BANK_WORDS);
+  localparam int UF_TAG_W = 6;
+  localparam int UF_GEN_LIMIT = 2 ** UF_TAG_W - 1;
+  localparam int UF_ENTRIES = 16;
+  localparam int UF_ENTRY_W = $clog2(UF_ENTRIES);
+  localparam int UF_SIDES = 2;
+  localparam int UF_WALKERS = UF_ENTRIES * UF_SIDES;
+  localparam int UF_WALKER_W = $clog2(UF_WALKERS);
+  localparam int UF_PORTS = GROW_LANES + 1;
+  localparam int UF_PORT_W = (UF_PORTS > 1) ? $clog2(UF_PORTS) : 1;
+  localparam int UF_PEEL_PORT = GROW_LANES;
+
+  // ---------------------------------------------------------------------------
+  // Bank map
+  // ---------------------------------------------------------------------------
+  // Vertex address a = t*STAB_MAX + p is split into the word a >> 3 and the
+  // bank (a + STRIDE * (a >> 3)) mod 8. Inside one word the bank is a rotation
+  // of the low three bits, so (bank, word) is injective and every bank holds
+  // ceil(VERTEX_MAX / 8) words. An edge moves the address by a fixed step
+  // (H-1 to H+2 within a layer, STAB_MAX in time), and the stride is the
+  // smallest odd value for which no step can keep the bank. An odd stride
+  // also walks consecutive words through all eight banks, so a small patch
+  // still spreads.
+  function automatic int pick_stride();
+    int steps[5];
+    steps = '{HALF_MAX - 1, HALF_MAX, HALF_MAX + 1, HALF_MAX + 2, STAB_MAX};
+    for (int stride = 1; stride < UF_BANKS; stride += 2) begin
+      bit good;
+      good = 1'b1;
+      for (int index = 0; index < 5; index++) begin
+        int words;
+        int rest;
+        words = steps[index] >> UF_BANK_W;
+        rest  = steps[index] & (UF_BANKS - 1);
+        if (((rest + stride * words) & (UF_BANKS - 1)) == 0) good = 1'b0;
+        if (rest != 0 && ((rest + stride * (words + 1)) & (UF_BANKS - 1)) == 0) good = 1'b0;
+      end
+      if (good) return stride;
+    end
+    return 0;
+  endfunction
+
+  localparam int UF_STRIDE = pick_stride();
+
+  // The map only looks at the low six address bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [UF_BANK_W-1:0] uf_bank(input logic [VERTEX_W-1:0] addr);
+    logic [UF_BANK_W-1:0] rotation;
+    rotation = UF_BANK_W'(addr[2*UF_BANK_W-1:UF_BANK_W] * UF_BANK_W'(UF_STRIDE));
+    return addr[UF_BANK_W-1:0] + rotation;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [UF_WORD_W-1:0] uf_word(input logic [VERTEX_W-1:0] addr);
+    return UF_WORD_W'(addr >> UF_BANK_W);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table word
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SIZE_W-1:0]  size;
+    logic               parity;
+    logic               boundary;
+    cq_anchor_t         anchor;
+    logic [LAYER_W-1:0] lowest_layer;
+  } cq_uf_state_t;
+
+  localparam int UF_STATE_W = $bits(cq_uf_state_t);
+
+  typedef struct packed {
+    logic [UF_STATE_W-VERTEX_W-1:0] pad;
+    logic [VERTEX_W-1:0]            parent;
+  } cq_uf_link_t;
+
+  // A root keeps its cluster state where a child keeps its parent
+  typedef union packed {
+    cq_uf_state_t state;
+    cq_uf_link_t  link;
+  } cq_uf_payload_t;
+
+  typedef struct packed {
+    logic                member;
+    logic [UF_TAG_W-1:0] tag;
+    logic                defect;
+    logic                root;
+    cq_uf_payload_t      payload;
+  } cq_uf_word_t;
+
+  localparam int UF_DATA_W = $bits(cq_uf_word_t);
+
+  // One commit write, also the snoop record seen by every walker
+  typedef struct packed {
+    logic                valid;
+    logic [VERTEX_W-1:0] addr;
+    cq_uf_word_t         word;
+  } cq_uf_write_t;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE = 2'd0,
+    WALK_READ = 2'd1,
+    WALK_WAIT = 2'd2,
+    WALK_DONE = 2'd3
+  } cq_uf_walk_e;
+
+  typedef enum logic [1:0] {
+    SCRUB_ISSUE = 2'd0,
+    SCRUB_WAIT  = 2'd1,
+    SCRUB_WRITE = 2'd2,
+    SCRUB_IDLE  = 2'd3
+  } cq_uf_scrub_e;
+
+  // ---------------------------------------------------------------------------
+  // Word helpers
+  // ---------------------------------------------------------------------------
+  // The helpers take whole words and read only the fields they need
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic uf_live(input cq_uf_word_t word, input logic [UF_TAG_W-1:0] generation);
+    return word.member && (word.tag == generation);
+  endfunction
+
+  function automatic cq_uf_word_t uf_root_word(input logic [UF_TAG_W-1:0] generation,
+                                               input logic defect, input cq_uf_state_t state);
+    cq_uf_word_t word;
+    word               = '0;
+    word.member        = 1'b1;
+    word.tag           = generation;
+    word.defect        = defect;
+    word.root          = 1'b1;
+    word.payload.state = state;
+    return word;
+  endfunction
+
+  function automatic cq_uf_word_t uf_child_word(
+      input logic [UF_TAG_W-1:0] generation, input logic defect, input logic [VERTEX_W-1:0] parent);
+    cq_uf_word_t word;
+    word                     = '0;
+    word.member              = 1'b1;
+    word.tag                 = generation;
+    word.defect              = defect;
+    word.payload.link.parent = parent;
+    return word;
+  endfunction
+
+  function automatic logic uf_active(input cq_uf_state_t state);
+    return state.parity && !state.boundary;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

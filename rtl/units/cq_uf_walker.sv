@@ -1,0 +1,202 @@
+// =============================================================================
+// cq_uf_walker.sv  Find with path halving for one request operand
+// =============================================================================
+
+module cq_uf_walker
+  import cq_pkg::*;
+  import cq_uf_pkg::*;
+#(
+    parameter int ID = 0
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic         [UF_TAG_W-1:0]                  generation,
+    input  logic                                         start,
+    input  logic         [VERTEX_W-1:0]                  start_vertex,
+    input  logic                                         retire,
+    output logic                                         read_request,
+    output logic         [VERTEX_W-1:0]                  current,
+    input  logic                                         read_grant,
+    input  logic         [UF_BANKS-1:0]                  return_valid,
+    input  logic         [UF_BANKS-1:0][UF_WALKER_W-1:0] return_id,
+    input  cq_uf_word_t  [UF_BANKS-1:0]                  return_word,
+    input  cq_uf_write_t [         1:0]                  snoop,
+    output logic                                         halve_valid,
+    output logic         [VERTEX_W-1:0]                  halve_addr,
+    output cq_uf_word_t                                  halve_word,
+    output logic                                         done,
+    output cq_uf_word_t                                  word,
+    output logic                                         start_defect
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  cq_uf_walk_e                 state;
+  logic        [ VERTEX_W-1:0] cursor;
+  cq_uf_word_t                 held;
+  logic                        known;
+  logic                        halving;
+  logic        [ VERTEX_W-1:0] previous;
+  logic                        previous_defect;
+  logic                        first;
+  logic        [UF_BANK_W-1:0] bank;
+
+  assign bank         = uf_bank(cursor);
+  assign current      = cursor;
+  assign read_request = (state == WALK_READ);
+  assign done         = (state == WALK_DONE);
+  assign word         = held;
+
+  // ===========================================================================
+  // Snoop and return
+  // ===========================================================================
+
+  // A commit write to the cursor is newer than any RAM read still in flight,
+  // so it replaces the returned word. Halving writes are never snooped because
+  // they only shorten a path.
+  logic        snoop_hit;
+  cq_uf_word_t snoop_word;
+  logic        parent_hit;
+  cq_uf_word_t parent_word;
+  logic        returned;
+  cq_uf_word_t observed;
+  logic        observed_live;
+  logic        descend;
+
+  always_comb begin
+    snoop_hit  = 1'b0;
+    snoop_word = snoop[0].word;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (snoop[slot].valid && (snoop[slot].addr == cursor)) begin
+        snoop_hit  = 1'b1;
+        snoop_word = snoop[slot].word;
+      end
+    end
+  end
+
+  // A commit that moves the cursor under a new parent writes that parent's
+  // root word in the other slot, so the walk can resume without a read
+  always_comb begin
+    parent_hit  = 1'b0;
+    parent_word = snoop[0].word;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (snoop[slot].valid && snoop[slot].word.root
+          && (snoop[slot].addr == snoop_word.payload.link.parent)) begin
+        parent_hit  = 1'b1;
+        parent_word = snoop[slot].word;
+      end
+    end
+  end
+
+  assign returned = (state == WALK_WAIT) && return_valid[bank]
+                  && (return_id[bank] == UF_WALKER_W'(ID));
+
+  always_comb begin
+    if (snoop_hit) observed = snoop_word;
+    else if (known) observed = held;
+    else observed = return_word[bank];
+  end
+
+  assign observed_live = uf_live(observed, generation);
+  assign descend       = returned && observed_live && !observed.root;
+
+  // Halving: the node read two steps back skips to the parent just found
+  assign halve_valid   = descend && halving;
+  assign halve_addr    = previous;
+  assign halve_word    = uf_child_word(generation, previous_defect, observed.payload.link.parent);
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state   <= WALK_IDLE;
+      known   <= 1'b0;
+      halving <= 1'b0;
+      first   <= 1'b0;
+    end else if (start) begin
+      state   <= WALK_READ;
+      known   <= 1'b0;
+      halving <= 1'b0;
+      first   <= 1'b1;
+    end else if (retire) begin
+      state <= WALK_IDLE;
+      known <= 1'b0;
+    end else begin
+      unique case (state)
+        WALK_READ: begin
+          if (read_grant) state <= WALK_WAIT;
+          if (snoop_hit) known <= 1'b1;
+        end
+
+        WALK_WAIT: begin
+          if (returned) begin
+            state <= descend ? WALK_READ : WALK_DONE;
+            first <= 1'b0;
+            known <= 1'b0;
+            if (descend) halving <= !halving;
+          end else if (snoop_hit) begin
+            known <= 1'b1;
+          end
+        end
+
+        // A root that was linked since it was found sends the walk on to its
+        // new parent, and a non-member that joined does the same
+        WALK_DONE: begin
+          if (snoop_hit && !snoop_word.root && !parent_hit) begin
+            state   <= WALK_READ;
+            halving <= 1'b0;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cursor <= start_vertex;
+    end else begin
+      unique case (state)
+        WALK_READ: begin
+          if (snoop_hit) held <= snoop_word;
+        end
+
+        WALK_WAIT: begin
+          if (returned) begin
+            if (first) start_defect <= observed_live && observed.defect;
+            if (descend) begin
+              cursor <= observed.payload.link.parent;
+              if (!halving) begin
+                previous        <= cursor;
+                previous_defect <= observed.defect;
+              end
+            end else begin
+              held <= observed;
+            end
+          end else if (snoop_hit) begin
+            held <= snoop_word;
+          end
+        end
+
+        WALK_DONE: begin
+          if (snoop_hit) begin
+            if (snoop_word.root) begin
+              held <= snoop_word;
+            end else begin
+              cursor <= snoop_word.payload.link.parent;
+              if (parent_hit) held <= parent_word;
+            end
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
