@@ -1,0 +1,111 @@
+// =============================================================================
+// cq_status_check.sv  Assertions for cq_status
+// =============================================================================
+
+module cq_status_check
+  import cq_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                irq,
+    input logic [ STAMP_W-1:0] now,
+    input logic [ERR_BITS-1:0] errors,
+    input logic [ERR_BITS-1:0] irq_enable,
+    input logic [ERR_BITS-1:0] error_events,
+    input logic [ERR_BITS-1:0] error_clear,
+    input logic                accepted,
+    input logic                record_sent,
+    input logic [ STAMP_W-1:0] latency,
+    input logic [        31:0] backlog,
+    input logic [        31:0] worst_backlog,
+    input logic [        31:0] worst_latency,
+    input logic [        31:0] accepted_count,
+    input logic [        31:0] record_count,
+    input logic                select,
+    input logic                error
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Reset values
+  // ===========================================================================
+  irq_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !irq)
+  else $error("irq high in reset");
+
+  // ===========================================================================
+  // Errors and interrupt
+  // ===========================================================================
+  for (genvar bit_index = 0; bit_index < ERR_BITS; bit_index++) begin : g_error_bit
+    event_sets_bit :
+    assert property (error_events[bit_index] |=> errors[bit_index])
+    else $error("error event %0d lost", bit_index);
+
+    clear_without_event :
+    assert property (error_clear[bit_index] && !error_events[bit_index] |=> !errors[bit_index])
+    else $error("error bit %0d survived its clear", bit_index);
+
+    bit_holds :
+    assert property (!error_clear[bit_index] && !error_events[bit_index] |=> $stable(
+        errors[bit_index]
+    ))
+    else $error("error bit %0d changed on its own", bit_index);
+  end
+
+  irq_follows_errors :
+  assert property (##1 irq == $past(|(errors & irq_enable)))
+  else $error("irq disagrees with enabled errors");
+
+  error_only_selected :
+  assert property (error |-> select)
+  else $error("register error outside an access");
+
+  // ===========================================================================
+  // Time, counters and backlog
+  // ===========================================================================
+  now_counts :
+  assert property (##1 now == $past(now) + 1'b1)
+  else $error("cycle count skipped");
+
+  backlog_tracks_counts :
+  assert property (backlog == accepted_count - record_count)
+  else $error("backlog disagrees with the counters");
+
+  backlog_no_underflow :
+  assert property (record_sent && !accepted |-> backlog != '0)
+  else $error("record sent with nothing awaiting a record");
+
+  worst_covers_backlog :
+  assert property (worst_backlog >= backlog)
+  else $error("WORST_BACKLOG below BACKLOG");
+
+  worst_covers_latency :
+  assert property (record_sent |=> worst_latency >= $past(latency))
+  else $error("WORST_LATENCY below a sent record");
+
+endmodule
+
+bind cq_status cq_status_check u_status_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .irq           (irq),
+    .now           (now),
+    .errors        (errors),
+    .irq_enable    (irq_enable),
+    .error_events  (error_events),
+    .error_clear   (error_clear),
+    .accepted      (status_if.accepted),
+    .record_sent   (status_if.record_sent),
+    .latency       (status_if.latency),
+    .backlog       (backlog),
+    .worst_backlog (worst_backlog),
+    .worst_latency (worst_latency),
+    .accepted_count(accepted_count),
+    .record_count  (record_count),
+    .select        (reg_if.select),
+    .error         (reg_if.error)
+);

@@ -1,0 +1,702 @@
+// =============================================================================
+// cq_ingress.sv  Round reassembly, sequence checks, event pool, descriptors
+// =============================================================================
+
+module cq_ingress
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic               s_axis_tvalid,
+    output logic               s_axis_tready,
+    input  logic [ BEAT_W-1:0] s_axis_tdata,
+    input  logic               s_axis_tlast,
+    input  logic [TUSER_W-1:0] s_axis_tuser,
+
+    cq_bank_if.user      bank_if,
+    cq_arm_if.ingress    arm_if,
+    cq_desc_if.ingress   desc_if,
+    cq_status_if.ingress status_if
+);
+
+  localparam int BeatCountW = $clog2(PACKET_BEATS + 1);
+  localparam int WordW = $clog2(PACKET_BEATS);
+  localparam int PoolWords = POOL_DEPTH << WordW;
+  localparam int PoolAddressW = POOL_W + WordW;
+  localparam int PoolCountW = $clog2(POOL_DEPTH + 1);
+  localparam int GroupW = STAB_BEATS * BEAT_W;
+  localparam int DescW = $bits(cq_desc_t);
+  localparam int DescAddressW = $clog2(DESC_DEPTH);
+  localparam int OccupancyW = $clog2(DESC_DEPTH + 1);
+  localparam int PrefetchDepth = SRAM_LATENCY + 2;
+  localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
+  localparam int InflightW = $clog2(SRAM_LATENCY + 1);
+
+  localparam logic [HOLE_COUNT_W-1:0] RunLimit = '1;
+
+  if (PACKET_BEATS < 2) begin : g_beats_guard
+    $error("acceptance timing assumes packets of two beats or more");
+  end
+
+  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0] packet_bits_t;
+  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0][ROW_W-1:0] packet_rows_t;
+  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0][KIDX_W-1:0] packet_ks_t;
+
+  typedef enum logic [2:0] {
+    SEQ_FIRST   = 3'd0,
+    SEQ_NEXT    = 3'd1,
+    SEQ_GAP     = 3'd2,
+    SEQ_CONFIRM = 3'd3,
+    SEQ_STALE   = 3'd4,
+    SEQ_JUMP    = 3'd5
+  } sequence_e;
+
+  // ===========================================================================
+  // Packet position tables
+  // ===========================================================================
+
+  function automatic int group_word(int beat);
+    return (beat < STAB_BEATS) ? beat : beat - STAB_BEATS;
+  endfunction
+
+  function automatic packet_bits_t position_exists();
+    packet_bits_t table_value = '0;
+    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
+      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+        table_value[beat][bit_index] = (group_word(beat) * BEAT_W + bit_index) < STAB_MAX;
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic packet_rows_t position_rows();
+    packet_rows_t table_value = '0;
+    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
+      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+        int position = group_word(beat) * BEAT_W + bit_index;
+        if (position < STAB_MAX) begin
+          table_value[beat][bit_index] = (beat < STAB_BEATS) ? X_ROW_OF_POS[position] :
+              Z_ROW_OF_POS[position];
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic packet_ks_t position_ks();
+    packet_ks_t table_value = '0;
+    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
+      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+        int position = group_word(beat) * BEAT_W + bit_index;
+        if (position < STAB_MAX) begin
+          table_value[beat][bit_index] = (beat < STAB_BEATS) ? X_K_OF_POS[position] :
+              Z_K_OF_POS[position];
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam packet_bits_t PositionExists = position_exists();
+  localparam packet_rows_t PositionRow = position_rows();
+  localparam packet_ks_t PositionK = position_ks();
+
+  // Round a at or after round b in serial-number order
+  function automatic logic at_or_after(input logic [ROUND_W-1:0] a, input logic [ROUND_W-1:0] b);
+    logic [ROUND_W-1:0] difference;
+    difference = a - b;
+    return !difference[ROUND_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Input handshake and beat position
+  // ===========================================================================
+  logic [OccupancyW-1:0] occupancy;
+  logic [BeatCountW-1:0] beat_count;
+  logic                  beat_fire;
+  logic                  first_fire;
+  logic                  last_fire;
+  logic                  length_ok;
+
+  assign s_axis_tready = rst_n && (occupancy < OccupancyW'(DESC_DEPTH));
+  assign beat_fire     = s_axis_tvalid && s_axis_tready;
+  assign first_fire    = beat_fire && (beat_count == '0);
+  assign last_fire     = beat_fire && s_axis_tlast;
+  assign length_ok     = (beat_count == BeatCountW'(PACKET_BEATS - 1));
+
+  // Saturates one past the last beat, so an overlong packet is swallowed
+  // until its TLAST without wrapping into a new packet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+    end else if (last_fire) begin
+      beat_count <= '0;
+    end else if (beat_fire && (beat_count != BeatCountW'(PACKET_BEATS))) begin
+      beat_count <= beat_count + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence classification at the first beat
+  // ===========================================================================
+  logic      [ROUND_W-1:0] tuser_round;
+  logic      [ROUND_W-1:0] ahead;
+  logic      [ROUND_W-1:0] last_round;
+  logic      [ROUND_W-1:0] jump_next;
+  logic                    have_round;
+  logic                    jump_valid;
+  sequence_e               first_class;
+
+  assign tuser_round = s_axis_tuser[ROUND_W-1:0];
+  assign ahead       = tuser_round - last_round;
+
+  always_comb begin
+    if (!have_round) begin
+      first_class = SEQ_FIRST;
+    end else if ((ahead == '0) || ahead[ROUND_W-1]) begin
+      first_class = SEQ_STALE;
+    end else if (ahead == ROUND_W'(1)) begin
+      first_class = SEQ_NEXT;
+    end else if (ahead <= ROUND_W'(GAP_LIMIT + 1)) begin
+      first_class = SEQ_GAP;
+    end else if (jump_valid && (tuser_round == jump_next)) begin
+      first_class = SEQ_CONFIRM;
+    end else begin
+      first_class = SEQ_JUMP;
+    end
+  end
+
+  // ===========================================================================
+  // Arm check at the first beat
+  // ===========================================================================
+  logic late;
+  logic claim_now;
+  logic claim_q;
+
+  assign late = have_round && at_or_after(last_round, arm_if.act_round);
+  assign claim_now = first_fire && arm_if.pending && !late && at_or_after(
+      tuser_round, arm_if.act_round
+  );
+
+  assign arm_if.claim = claim_now || claim_q;
+  assign arm_if.reject_late = first_fire && arm_if.pending && late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_q <= 1'b0;
+    end else if (last_fire) begin
+      claim_q <= 1'b0;
+    end else if (first_fire) begin
+      claim_q <= claim_now;
+    end
+  end
+
+  // ===========================================================================
+  // Packet context
+  // ===========================================================================
+  logic      [    POOL_W-1:0] alloc_slot;
+  logic      [PoolCountW-1:0] pool_count;
+  logic                       reference_cleared;
+  logic                       epoch_fresh;
+  logic                       hole_pending;
+  logic                       discard_pending;
+
+  logic      [   ROUND_W-1:0] packet_round;
+  logic                       packet_final;
+  sequence_e                  packet_class;
+  logic                       packet_bank;
+  logic                       packet_transition;
+  logic                       packet_prep;
+  logic                       packet_full;
+  logic      [    POOL_W-1:0] packet_slot;
+
+  // The event stage reads these for every beat of the packet, the first one
+  // included, because they load on the edge that moves the first beat there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_round      <= '0;
+      packet_final      <= 1'b0;
+      packet_class      <= SEQ_FIRST;
+      packet_bank       <= 1'b0;
+      packet_transition <= 1'b0;
+      packet_prep       <= 1'b0;
+      packet_full       <= 1'b0;
+      packet_slot       <= '0;
+    end else if (first_fire) begin
+      packet_round      <= tuser_round;
+      packet_final      <= s_axis_tuser[TUSER_FINAL];
+      packet_class      <= first_class;
+      packet_bank       <= claim_now ? arm_if.pending_bank : bank_if.active_bank;
+      packet_transition <= reference_cleared || epoch_fresh || claim_now;
+      packet_prep       <= reference_cleared;
+      packet_full       <= (pool_count == PoolCountW'(POOL_DEPTH));
+      packet_slot       <= alloc_slot;
+    end
+  end
+
+  // ===========================================================================
+  // Resolution at the last beat
+  // ===========================================================================
+  logic accept_now;
+  logic gap_now;
+  logic stale_now;
+  logic malformed_now;
+  logic jump_now;
+  logic store_now;
+  logic drop_now;
+
+  always_comb begin
+    accept_now    = 1'b0;
+    gap_now       = 1'b0;
+    stale_now     = 1'b0;
+    malformed_now = 1'b0;
+    jump_now      = 1'b0;
+    if (last_fire) begin
+      if (!length_ok) begin
+        malformed_now = 1'b1;
+      end else begin
+        case (packet_class)
+          SEQ_FIRST, SEQ_NEXT: begin
+            accept_now = 1'b1;
+          end
+          SEQ_GAP, SEQ_CONFIRM: begin
+            accept_now = 1'b1;
+            gap_now    = 1'b1;
+          end
+          SEQ_STALE: begin
+            stale_now = 1'b1;
+          end
+          default: begin
+            malformed_now = 1'b1;
+            jump_now      = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign store_now          = accept_now && !packet_full;
+  assign drop_now           = accept_now && packet_full;
+
+  assign arm_if.activate    = accept_now && claim_q;
+  assign arm_if.accept      = accept_now;
+  assign arm_if.accept_bank = packet_bank;
+
+  // Sequence state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_round      <= '0;
+      have_round      <= 1'b0;
+      jump_valid      <= 1'b0;
+      jump_next       <= '0;
+      discard_pending <= 1'b0;
+    end else if (last_fire) begin
+      jump_valid      <= jump_now;
+      discard_pending <= !accept_now;
+      if (jump_now) begin
+        jump_next <= packet_round + 1'b1;
+      end
+      if (accept_now) begin
+        last_round <= packet_round;
+        have_round <= 1'b1;
+      end
+    end
+  end
+
+  // Reference and hole state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reference_cleared <= 1'b1;
+      epoch_fresh       <= 1'b0;
+      hole_pending      <= 1'b0;
+    end else if (accept_now) begin
+      if (packet_final) begin
+        reference_cleared <= 1'b1;
+      end else if (store_now) begin
+        reference_cleared <= 1'b0;
+      end
+      if (store_now) begin
+        epoch_fresh <= 1'b0;
+      end else if (claim_q) begin
+        epoch_fresh <= 1'b1;
+      end
+      hole_pending <= drop_now && !packet_final;
+    end
+  end
+
+  // Pool allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_slot <= '0;
+      pool_count <= '0;
+    end else begin
+      if (store_now) begin
+        alloc_slot <= alloc_slot + 1'b1;
+      end
+      if (store_now && !desc_if.free) begin
+        pool_count <= pool_count + 1'b1;
+      end else if (desc_if.free && !store_now) begin
+        pool_count <= pool_count - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // New descriptor
+  // ===========================================================================
+  cq_desc_t                entry_now;
+  logic     [STATUS_W-1:0] flags_now;
+  logic                    entry_valid;
+  cq_desc_t                entry;
+  logic                    entry_open;
+  logic                    entry_join;
+
+  always_comb begin
+    flags_now                    = '0;
+    flags_now[STATUS_GAP]        = gap_now;
+    flags_now[STATUS_DISCARD]    = discard_pending;
+    flags_now[STATUS_HOLE]       = packet_full;
+    flags_now[STATUS_SPAN]       = !packet_full && hole_pending;
+    flags_now[STATUS_TRANSITION] = !packet_full && packet_transition;
+    flags_now[STATUS_FINAL]      = packet_final;
+
+    entry_now.round              = packet_round;
+    entry_now.epoch              = claim_q ? bank_if.epoch + 1'b1 : bank_if.epoch;
+    entry_now.bank               = packet_bank;
+    entry_now.distance           = bank_if.bank[packet_bank].distance;
+    entry_now.slot               = packet_full ? '0 : packet_slot;
+    entry_now.hole               = packet_full;
+    entry_now.hole_count         = packet_full ? HOLE_COUNT_W'(1) : '0;
+    entry_now.flags              = flags_now;
+    entry_now.stamp              = status_if.now;
+  end
+
+  // A dropped round can start a run unless it is final, and joins the open
+  // run only without flags of its own and within the same epoch.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+      entry_open  <= 1'b0;
+      entry_join  <= 1'b0;
+    end else begin
+      entry_valid <= accept_now;
+      entry_open  <= drop_now && !packet_final;
+      entry_join  <= drop_now && !packet_final && !gap_now && !discard_pending && !claim_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_now) begin
+      entry <= entry_now;
+    end
+  end
+
+  // ===========================================================================
+  // Status pulses
+  // ===========================================================================
+  logic accepted_pulse;
+  logic dropped_pulse;
+  logic gap_pulse;
+  logic discard_pulse;
+  logic malformed_pulse;
+  logic backpressure_pulse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_pulse     <= 1'b0;
+      dropped_pulse      <= 1'b0;
+      gap_pulse          <= 1'b0;
+      discard_pulse      <= 1'b0;
+      malformed_pulse    <= 1'b0;
+      backpressure_pulse <= 1'b0;
+    end else begin
+      accepted_pulse     <= accept_now;
+      dropped_pulse      <= drop_now;
+      gap_pulse          <= gap_now;
+      discard_pulse      <= stale_now;
+      malformed_pulse    <= malformed_now;
+      backpressure_pulse <= s_axis_tvalid && !s_axis_tready;
+    end
+  end
+
+  assign status_if.accepted     = accepted_pulse;
+  assign status_if.dropped      = dropped_pulse;
+  assign status_if.gap          = gap_pulse;
+  assign status_if.discard      = discard_pulse;
+  assign status_if.malformed    = malformed_pulse;
+  assign status_if.backpressure = backpressure_pulse;
+
+  // ===========================================================================
+  // Event stage
+  // ===========================================================================
+  logic              stage_valid;
+  logic [ WordW-1:0] stage_index;
+  logic [BEAT_W-1:0] stage_data;
+  logic              stage_store;
+  logic              stage_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_store <= 1'b0;
+      stage_clear <= 1'b0;
+    end else begin
+      stage_valid <= beat_fire && (beat_count < BeatCountW'(PACKET_BEATS));
+      stage_store <= store_now;
+      stage_clear <= accept_now && packet_final;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      stage_index <= WordW'(beat_count);
+      stage_data  <= s_axis_tdata;
+    end
+  end
+
+  // Presence and reference-valid mask of the beat
+  logic         [DIST_W-1:0]               round_distance;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] valid_mask;
+  packet_bits_t                            valid_words;
+  cq_graph_e                               stage_graph;
+  logic         [BEAT_W-1:0]               present;
+  logic         [BEAT_W-1:0]               raw_present;
+  logic         [BEAT_W-1:0]               transition_mask;
+  logic         [BEAT_W-1:0]               event_word;
+  packet_bits_t                            staging;
+  packet_bits_t                            reference;
+
+  assign round_distance = bank_if.bank[packet_bank].distance;
+  assign valid_mask     = packet_prep ? bank_if.bank[packet_bank].valid_prep :
+      bank_if.bank[packet_bank].valid_activation;
+  assign valid_words = packet_bits_t'({GroupW'(valid_mask[GRAPH_Z]), GroupW'(valid_mask[GRAPH_X])});
+  assign stage_graph = (stage_index < WordW'(STAB_BEATS)) ? GRAPH_X : GRAPH_Z;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+      present[bit_index] = PositionExists[stage_index][bit_index] && stab_present(
+        stage_graph,
+        round_distance,
+        PositionRow[stage_index][bit_index],
+        PositionK[stage_index][bit_index]
+      );
+    end
+  end
+
+  assign raw_present     = stage_data & present;
+  assign transition_mask = packet_transition ? valid_words[stage_index] : '1;
+  assign event_word      = (stage_data ^ reference[stage_index]) & present & transition_mask;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      staging[stage_index] <= raw_present;
+    end
+  end
+
+  // A stored round hands its raw bits to the reference as its last beat
+  // leaves this stage, which is before the next first beat arrives here.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stage_clear) begin
+      reference <= '0;
+    end else if (stage_store) begin
+      for (int beat = 0; beat < PACKET_BEATS; beat++) begin
+        reference[beat] <= (WordW'(beat) == stage_index) ? raw_present : staging[beat];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Event pool
+  // ===========================================================================
+  logic                    pool_write_enable;
+  logic [PoolAddressW-1:0] pool_write_address;
+  logic [      BEAT_W-1:0] pool_write_data;
+  logic [PoolAddressW-1:0] pool_read_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_write_enable <= 1'b0;
+    end else begin
+      pool_write_enable <= stage_valid && !packet_full;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      pool_write_address <= {packet_slot, stage_index};
+      pool_write_data    <= event_word;
+    end
+  end
+
+  // Slots are padded to a power of two in words so the read address needs
+  // no arithmetic in front of the RAM. Upper word bits are never used.
+  assign pool_read_address = {desc_if.read_slot, desc_if.read_word[WordW-1:0]};
+
+  cq_sram_2p #(
+      .WORDS(PoolWords),
+      .WIDTH(BEAT_W)
+  ) u_pool (
+      .clk          (clk),
+      .read_enable  (desc_if.read_enable),
+      .read_address (pool_read_address),
+      .read_data    (desc_if.read_data),
+      .write_enable (pool_write_enable),
+      .write_address(pool_write_address),
+      .write_data   (pool_write_data)
+  );
+
+  // ===========================================================================
+  // Descriptor tail
+  // ===========================================================================
+  cq_desc_t tail;
+  logic     tail_valid;
+  logic     tail_open;
+  logic     join_run;
+  logic     replace_tail;
+  logic     flush_tail;
+  logic     queue_pop;
+
+  assign queue_pop = desc_if.valid && desc_if.ready;
+  assign join_run = entry_valid && entry_join && tail_valid && tail_open;
+  assign replace_tail = entry_valid && !join_run;
+
+  // An open run leaves at once when it is the only entry, so the window
+  // never waits on it.
+  assign flush_tail = tail_valid && !join_run &&
+      (replace_tail || !tail_open || (occupancy == OccupancyW'(1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid <= 1'b0;
+      tail_open  <= 1'b0;
+    end else if (replace_tail) begin
+      tail_valid <= 1'b1;
+      tail_open  <= entry_open;
+    end else if (join_run) begin
+      tail_open <= (tail.hole_count + 1'b1) != RunLimit;
+    end else if (flush_tail) begin
+      tail_valid <= 1'b0;
+      tail_open  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replace_tail) begin
+      tail <= entry;
+    end else if (join_run) begin
+      tail.hole_count <= tail.hole_count + 1'b1;
+      tail.stamp      <= entry.stamp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy <= '0;
+    end else if (replace_tail && !queue_pop) begin
+      occupancy <= occupancy + 1'b1;
+    end else if (queue_pop && !replace_tail) begin
+      occupancy <= occupancy - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor RAM
+  // ===========================================================================
+  logic                          push_valid;
+  cq_desc_t                      push_data;
+  logic     [  DescAddressW-1:0] write_pointer;
+  logic     [  DescAddressW-1:0] read_pointer;
+  logic     [    OccupancyW-1:0] stored_count;
+  logic                          read_issue;
+  logic     [  SRAM_LATENCY-1:0] read_pipe;
+  logic     [     InflightW-1:0] inflight;
+  logic     [         DescW-1:0] read_word;
+  // Only the checker reads this. The read credit keeps the head FIFO from
+  // overflowing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          prefetch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [PrefetchCountW-1:0] prefetch_count;
+  logic     [         DescW-1:0] head_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+    end else begin
+      push_valid <= flush_tail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_tail) begin
+      push_data <= tail;
+    end
+  end
+
+  assign read_issue = (stored_count != '0) &&
+      ((PrefetchCountW'(inflight) + prefetch_count) < PrefetchCountW'(PrefetchDepth));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      stored_count  <= '0;
+      read_pipe     <= '0;
+      inflight      <= '0;
+    end else begin
+      if (push_valid) begin
+        write_pointer <= (write_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 :
+            write_pointer + 1'b1;
+      end
+      if (read_issue) begin
+        read_pointer <= (read_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 : read_pointer + 1'b1;
+      end
+      if (push_valid && !read_issue) begin
+        stored_count <= stored_count + 1'b1;
+      end else if (read_issue && !push_valid) begin
+        stored_count <= stored_count - 1'b1;
+      end
+      read_pipe <= {read_pipe[SRAM_LATENCY-2:0], read_issue};
+      if (read_issue && !read_pipe[SRAM_LATENCY-1]) begin
+        inflight <= inflight + 1'b1;
+      end else if (read_pipe[SRAM_LATENCY-1] && !read_issue) begin
+        inflight <= inflight - 1'b1;
+      end
+    end
+  end
+
+  cq_sram_2p #(
+      .WORDS(DESC_DEPTH),
+      .WIDTH(DescW)
+  ) u_descriptors (
+      .clk          (clk),
+      .read_enable  (read_issue),
+      .read_address (read_pointer),
+      .read_data    (read_word),
+      .write_enable (push_valid),
+      .write_address(write_pointer),
+      .write_data   (push_data)
+  );
+
+  // ===========================================================================
+  // Queue head
+  // ===========================================================================
+  cq_fifo #(
+      .WIDTH(DescW),
+      .DEPTH(PrefetchDepth)
+  ) u_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_pipe[SRAM_LATENCY-1]),
+      .push_ready(prefetch_ready),
+      .push_data (read_word),
+      .pop_valid (desc_if.valid),
+      .pop_ready (desc_if.ready),
+      .pop_data  (head_word),
+      .count     (prefetch_count)
+  );
+
+  assign desc_if.desc = cq_desc_t'(head_word);
+
+endmodule

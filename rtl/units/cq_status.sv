@@ -1,0 +1,184 @@
+// =============================================================================
+// cq_status.sv  Sticky errors, counters, backlog, latency and interrupt
+// =============================================================================
+
+module cq_status
+  import cq_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+           cq_status_if.status status_if,
+           cq_reg_if.status    reg_if,
+    output logic               irq
+);
+
+  localparam int RegW = 32;
+
+  typedef logic [RegW-1:0] register_t;
+
+  // ===========================================================================
+  // Cycle count
+  // ===========================================================================
+  logic [STAMP_W-1:0] now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  assign status_if.now = now;
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  logic      [ERR_BITS-1:0] errors;
+  logic      [ERR_BITS-1:0] irq_enable;
+  register_t                accepted_count;
+  register_t                record_count;
+  register_t                dropped_count;
+  register_t                discarded_count;
+  register_t                backlog;
+  register_t                worst_backlog;
+  register_t                worst_latency;
+  register_t                read_value;
+  logic                     writable;
+  logic                     mapped;
+  logic                     write_ok;
+
+  always_comb begin
+    read_value = '0;
+    writable   = 1'b0;
+    mapped     = 1'b1;
+    case (reg_if.addr)
+      REG_ERR_STATUS: begin
+        read_value = RegW'(errors);
+        writable   = 1'b1;
+      end
+      REG_IRQ_ENABLE: begin
+        read_value = RegW'(irq_enable);
+        writable   = 1'b1;
+      end
+      REG_CNT_ACCEPTED:  read_value = accepted_count;
+      REG_CNT_RECORDS:   read_value = record_count;
+      REG_CNT_DROPPED:   read_value = dropped_count;
+      REG_CNT_DISCARDED: read_value = discarded_count;
+      REG_WORST_BACKLOG: read_value = worst_backlog;
+      REG_WORST_LATENCY: read_value = worst_latency;
+      REG_BACKLOG:       read_value = backlog;
+      default:           mapped = 1'b0;
+    endcase
+  end
+
+  assign reg_if.read_data = (reg_if.select && !reg_if.write && mapped) ? read_value : '0;
+  assign reg_if.error     = reg_if.select && (!mapped || (reg_if.write && !writable));
+  assign write_ok         = reg_if.select && reg_if.write && mapped && writable;
+
+  // Bytes 1 to 3 hold no status field, and the rejection reason is kept in
+  // ARM_STATUS by cq_cfg. The sink below marks them as read on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_inputs = ^{reg_if.write_data[RegW-1:ERR_BITS], reg_if.strobe[3:1],
+                           status_if.reject_reason};
+
+  // ===========================================================================
+  // Errors and interrupt
+  // ===========================================================================
+  logic [ERR_BITS-1:0] error_events;
+  logic [ERR_BITS-1:0] error_clear;
+
+  always_comb begin
+    error_events                   = '0;
+    error_events[ERR_OVERRUN]      = status_if.dropped;
+    error_events[ERR_GAP]          = status_if.gap;
+    error_events[ERR_DISCARD]      = status_if.discard;
+    error_events[ERR_MALFORMED]    = status_if.malformed;
+    error_events[ERR_REJECT]       = status_if.reject;
+    error_events[ERR_BACKPRESSURE] = status_if.backpressure;
+    error_events[ERR_ACTIVATION]   = status_if.activation;
+  end
+
+  assign error_clear = (write_ok && (reg_if.addr == REG_ERR_STATUS) && reg_if.strobe[0]) ?
+      reg_if.write_data[ERR_BITS-1:0] : '0;
+
+  // An event in the cycle of a clearing write keeps its bit set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      errors <= '0;
+    end else begin
+      errors <= (errors & ~error_clear) | error_events;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable <= '0;
+    end else if (write_ok && (reg_if.addr == REG_IRQ_ENABLE) && reg_if.strobe[0]) begin
+      irq_enable <= reg_if.write_data[ERR_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(errors & irq_enable);
+    end
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  logic [1:0] discarded_step;
+
+  assign discarded_step = 2'(status_if.discard) + 2'(status_if.malformed);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_count  <= '0;
+      record_count    <= '0;
+      dropped_count   <= '0;
+      discarded_count <= '0;
+    end else begin
+      accepted_count  <= accepted_count + RegW'(status_if.accepted);
+      record_count    <= record_count + RegW'(status_if.record_sent);
+      dropped_count   <= dropped_count + RegW'(status_if.dropped);
+      discarded_count <= discarded_count + RegW'(discarded_step);
+    end
+  end
+
+  // ===========================================================================
+  // Backlog and latency
+  // ===========================================================================
+  register_t backlog_next;
+
+  always_comb begin
+    backlog_next = backlog;
+    if (status_if.accepted && !status_if.record_sent) begin
+      backlog_next = backlog + 1'b1;
+    end else if (status_if.record_sent && !status_if.accepted) begin
+      backlog_next = backlog - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog       <= '0;
+      worst_backlog <= '0;
+      worst_latency <= '0;
+    end else begin
+      backlog <= backlog_next;
+      if (backlog_next > worst_backlog) begin
+        worst_backlog <= backlog_next;
+      end
+      if (status_if.record_sent && (RegW'(status_if.latency) > worst_latency)) begin
+        worst_latency <= RegW'(status_if.latency);
+      end
+    end
+  end
+
+endmodule
