@@ -110,7 +110,11 @@ bank from them.
 
 ``cq_desc_if`` presents the head of the descriptor queue (``cq_desc_t``)
 with valid and ready. A stored round names its pool slot. A dropped run
-names its first round and its length. The window reads a slot one 64-bit
+names its first round and its length, and carries the flags of its first
+round. Dropped rounds that follow each other with no flag, in one epoch,
+may share one run descriptor. A run is pushed as soon as it is the only
+entry left, so the window never waits on an open run, and a dropped
+final-readout round is always a run of its own. The window reads a slot one 64-bit
 word at a time (word ``m`` is packet beat ``m``, already turned into
 masked events), with the data ``SRAM_LATENCY`` cycles after the request,
 and pulses ``free`` once per stored round when it no longer needs the slot.
@@ -135,7 +139,9 @@ relative to the window.
 names a live vertex, and its six local edges (``cq_edge_list_t``, local
 order) come back exactly ``GRAPH_LATENCY`` cycles later. There is no
 backpressure. ``cq_grow`` drives the geometry of the current decode, which
-stays stable until the next decode begins.
+stays stable until the next decode begins. Every field of an absent edge is
+zero, ``pos`` is zero on spatial edges, and the qubit fields and ``dead``
+are zero on time edges.
 
 3.5 Root table requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -173,7 +179,16 @@ response each. The operations are listed below.
 
 ``active_delta`` is the change in the number of active clusters, so
 ``cq_grow`` keeps the running count without reading roots. The peel port
-takes finds only.
+takes finds only. A union or boundary request whose ``a`` is not a member
+answers ``member`` low and changes nothing, and a defect request must name
+a non-member. ``defect`` in a response is the defect bit of ``a``.
+
+The table has eight banks of ``VERTEX_MAX/8`` words. Vertex ``a`` sits at
+word ``a >> 3`` of bank ``(a + S*(a >> 3)) mod 8``, where ``S`` is the
+smallest odd constant, chosen at elaboration, for which the two ends of
+every spatial and time edge fall in different banks (5 at
+``MAX_DISTANCE`` 17). Per-decode validity comes from 6-bit generation tags,
+and a background scrubber clears stale tags in idle bank cycles.
 
 3.6 Support table lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -246,7 +246,9 @@ towards the window, or switch the epoch.
 ~~~~~~~~~~~~~~~~~~~~
 
 The events of a stored round are its raw bits XOR the reference. The
-reference is the raw bits of the previous stored round. It is cleared by
+reference is the raw bits of the previous stored round, with the positions
+absent at that round's distance cleared. Events at positions absent at the
+distance of the current round are zero. It is cleared by
 reset and by every final-readout round, stored or dropped.
 
 The first stored round after reset, after a final-readout round, or of a new
@@ -264,8 +266,8 @@ dropped. It still gets a slice and a record, with the hole flag and the
 OVERRUN error, but no events, and it leaves the reference unchanged. The
 next stored round therefore holds every syndrome change across the hole.
 Its record carries the span flag, unless the reference was cleared in
-between. Dropped rounds that follow each other without a flag or an epoch
-change share one descriptor.
+between. Whether a round is dropped is decided when its first beat is taken,
+so a slot freed during the packet does not save it.
 
 5 Configuration and Epochs
 --------------------------
