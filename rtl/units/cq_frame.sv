@@ -1,0 +1,522 @@
+// =============================================================================
+// cq_frame.sv  Ping-pong record buffers, frame toggles and release
+// =============================================================================
+
+module cq_frame
+  import cq_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+          cq_bank_if.user        bank_if,
+          cq_commit_if.frame     commit_if,
+          cq_correction_if.frame xframe_if,
+          cq_correction_if.frame zframe_if,
+          cq_record_if.frame     record_if
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int StoreWords = LAYER_MAX * RECORD_BEATS;
+  localparam int AddressW = $clog2(StoreWords);
+  localparam int OffsetW = $clog2(BEAT_W);
+  localparam int BitW = $clog2(RECORD_BITS);
+  localparam int DenseW = $clog2(QUBIT_MAX);
+  localparam int PrefetchDepth = 4;
+  localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
+  localparam int FrameX = 0;
+  localparam int FrameZ = 1;
+
+  // A toggle reaches the RAM port and the logical flip three cycles after its
+  // handshake, so the release counts are delayed past that before a record
+  // can be read.
+  localparam int ReleaseDelay = 6;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic              last;
+    logic              buffer_end;
+    logic              buffer;
+  } prefetch_t;
+
+  // ===========================================================================
+  // Buffer and slot state
+  // ===========================================================================
+
+  cq_round_t [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_round;
+  logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0][BEAT_IDX_W-1:0] slot_beats;
+  logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_flip_x;
+  logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_flip_z;
+
+  logic      [FRAME_BUFFERS-1:0]                                buffer_active;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_filled;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_complete;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_headed;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_read;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_drained;
+  logic      [FRAME_BUFFERS-1:0][  LAYER_W-1:0]                 buffer_count;
+  logic      [FRAME_BUFFERS-1:0][  LAYER_W-1:0]                 release_limit;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_free;
+
+  logic                                                         fill_buffer;
+  logic                                                         decode_buffer;
+  logic                                                         fill_open;
+  logic                                                         decoding;
+  logic      [FRAME_BUFFERS-1:0]                                store_ready;
+  logic                                                         stores_ready;
+
+  logic                                                         head_buffer;
+  logic      [      LAYER_W-1:0]                                head_slot;
+  logic                                                         head_load;
+  logic                                                         head_wrap;
+  logic                                                         head_valid;
+  cq_round_t                                                    head_round;
+  logic                                                         head_flip_x;
+  logic                                                         head_flip_z;
+  logic                                                         beat_buffer;
+  logic                                                         beat_wrap;
+  logic                                                         drain_pop;
+  logic                                                         drain_buffer;
+
+  // ===========================================================================
+  // Commit rounds
+  // ===========================================================================
+
+  logic                                                         commit_fire;
+  logic      [      LAYER_W-1:0]                                commit_slot;
+  logic      [       DIST_W-1:0]                                commit_distance;
+  logic      [   BEAT_IDX_W-1:0]                                commit_beats;
+  logic      [     2*DIST_W-1:0]                                commit_square;
+
+  assign stores_ready = &store_ready;
+  assign fill_open = buffer_active[fill_buffer] && !buffer_filled[fill_buffer];
+  assign decoding     = buffer_active[decode_buffer] && buffer_filled[decode_buffer] &&
+      !buffer_complete[decode_buffer];
+
+  // A new decode is taken only once the previous one is complete, so the
+  // peel release signals always belong to the newest buffer.
+  assign commit_if.ready = stores_ready &&
+      (fill_open || (!buffer_active[fill_buffer] && !decoding));
+  assign commit_fire = commit_if.valid && commit_if.ready;
+  assign commit_slot = fill_open ? buffer_count[fill_buffer] : '0;
+
+  // Record length ceil((50 + 2*d*d)/64) in beats
+  assign commit_distance = commit_if.round.distance;
+  assign commit_square = commit_distance * commit_distance;
+  assign commit_beats = BEAT_IDX_W'((HEADER_W + BEAT_W - 1 + (32'(commit_square) << 1)) >> 6);
+
+  always_ff @(posedge clk) begin
+    if (commit_fire) begin
+      slot_round[fill_buffer][commit_slot] <= commit_if.round;
+      slot_beats[fill_buffer][commit_slot] <= commit_beats;
+    end
+  end
+
+  // ===========================================================================
+  // Toggle intake
+  // ===========================================================================
+
+  logic                 prefer_z;
+  logic                 grant_x;
+  logic                 grant_z;
+
+  logic                 toggle_a_valid;
+  logic                 toggle_a_frame;
+  logic [  LAYER_W-1:0] toggle_a_slot;
+  logic [    ROW_W-1:0] toggle_a_row;
+  logic [    COL_W-1:0] toggle_a_col;
+  logic [   DIST_W-1:0] toggle_a_distance;
+
+  logic                 toggle_b_valid;
+  logic                 toggle_b_frame;
+  logic [  LAYER_W-1:0] toggle_b_slot;
+  logic [   DenseW-1:0] toggle_b_dense;
+  logic [   DenseW-1:0] toggle_b_square;
+  logic [  QUBIT_W-1:0] toggle_b_fixed;
+  logic                 toggle_b_bank;
+
+  logic                 toggle_c_valid;
+  logic                 toggle_c_buffer;
+  logic                 toggle_c_frame;
+  logic [  LAYER_W-1:0] toggle_c_slot;
+  logic [ AddressW-1:0] toggle_c_address;
+  logic [  OffsetW-1:0] toggle_c_offset;
+  logic                 toggle_c_cut;
+
+  logic [     BitW-1:0] toggle_bit;
+  logic [QUBIT_MAX-1:0] toggle_cut_x;
+  logic [QUBIT_MAX-1:0] toggle_cut_z;
+
+  assign grant_x         = xframe_if.valid && !(zframe_if.valid && prefer_z);
+  assign grant_z         = zframe_if.valid && !(xframe_if.valid && !prefer_z);
+  assign xframe_if.ready = decoding && grant_x;
+  assign zframe_if.ready = decoding && grant_z;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_z <= 1'b0;
+    end else if (decoding && (xframe_if.valid || zframe_if.valid)) begin
+      prefer_z <= grant_x;
+    end
+  end
+
+  // Stage A, the accepted toggle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      toggle_a_valid <= 1'b0;
+    end else begin
+      toggle_a_valid <= decoding && (grant_x || grant_z);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    toggle_a_frame <= grant_z;
+    toggle_a_slot  <= grant_z ? zframe_if.layer : xframe_if.layer;
+    toggle_a_row   <= grant_z ? zframe_if.qubit_row : xframe_if.qubit_row;
+    toggle_a_col   <= grant_z ? zframe_if.qubit_col : xframe_if.qubit_col;
+  end
+
+  // Stage B, dense index q = r*d + c, d*d and the fixed index
+  assign toggle_a_distance = slot_round[decode_buffer][toggle_a_slot].distance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      toggle_b_valid <= 1'b0;
+    end else begin
+      toggle_b_valid <= toggle_a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    toggle_b_frame  <= toggle_a_frame;
+    toggle_b_slot   <= toggle_a_slot;
+    toggle_b_dense  <= DenseW'(toggle_a_row) * DenseW'(toggle_a_distance) + DenseW'(toggle_a_col);
+    toggle_b_square <= DenseW'(toggle_a_distance) * DenseW'(toggle_a_distance);
+    toggle_b_fixed  <= QUBIT_W'(toggle_a_row) * QUBIT_W'(MAX_DISTANCE) + QUBIT_W'(toggle_a_col);
+    toggle_b_bank   <= slot_round[decode_buffer][toggle_a_slot].bank;
+  end
+
+  // Stage C, word address, bit offset and cut bit
+  assign toggle_cut_x = bank_if.bank[toggle_b_bank].cut_xframe;
+  assign toggle_cut_z = bank_if.bank[toggle_b_bank].cut_zframe;
+  assign toggle_bit = BitW'(HEADER_W) + BitW'(toggle_b_dense) +
+      (toggle_b_frame ? BitW'(toggle_b_square) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      toggle_c_valid <= 1'b0;
+    end else begin
+      toggle_c_valid <= toggle_b_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    toggle_c_buffer <= decode_buffer;
+    toggle_c_frame <= toggle_b_frame;
+    toggle_c_slot <= toggle_b_slot;
+    toggle_c_address <= AddressW'(toggle_b_slot * RECORD_BEATS) + AddressW'(toggle_bit >> OffsetW);
+    toggle_c_offset <= toggle_bit[OffsetW-1:0];
+    toggle_c_cut <= toggle_b_frame ? toggle_cut_z[toggle_b_fixed] : toggle_cut_x[toggle_b_fixed];
+  end
+
+  // Logical flips, cleared as each slot takes its commit round
+  always_ff @(posedge clk) begin
+    if (commit_fire) begin
+      slot_flip_x[fill_buffer][commit_slot] <= 1'b0;
+      slot_flip_z[fill_buffer][commit_slot] <= 1'b0;
+    end
+    if (toggle_c_valid && toggle_c_cut) begin
+      if (toggle_c_frame) begin
+        slot_flip_z[toggle_c_buffer][toggle_c_slot] <= !slot_flip_z[toggle_c_buffer][toggle_c_slot];
+      end else begin
+        slot_flip_x[toggle_c_buffer][toggle_c_slot] <= !slot_flip_x[toggle_c_buffer][toggle_c_slot];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Release counts
+  // ===========================================================================
+
+  logic [ReleaseDelay-1:0][        1:0][LAYER_W-1:0] final_delay;
+  logic [ReleaseDelay-1:0][        1:0]              done_delay;
+  logic [             1:0][LAYER_W-1:0]              final_seen;
+  logic [             1:0]                           done_seen;
+  logic [             1:0][LAYER_W-1:0]              final_count;
+  logic [     LAYER_W-1:0]                           final_both;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_delay <= '0;
+      done_delay  <= '0;
+    end else begin
+      final_delay <= {
+        final_delay[ReleaseDelay-2:0], {zframe_if.final_layers, xframe_if.final_layers}
+      };
+      done_delay <= {done_delay[ReleaseDelay-2:0], {zframe_if.done, xframe_if.done}};
+    end
+  end
+
+  assign final_seen = final_delay[ReleaseDelay-1];
+
+  // final_layers drops to zero after done, so the highest value is kept
+  for (genvar f = 0; f < 2; f++) begin : g_final
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        final_count[f] <= '0;
+        done_seen[f]   <= 1'b0;
+      end else if (commit_fire && !fill_open) begin
+        final_count[f] <= '0;
+        done_seen[f]   <= 1'b0;
+      end else if (decoding) begin
+        if (done_delay[ReleaseDelay-1][f]) begin
+          done_seen[f]   <= 1'b1;
+          final_count[f] <= buffer_count[decode_buffer];
+        end else if (!done_seen[f] && final_seen[f] > final_count[f]) begin
+          final_count[f] <= final_seen[f];
+        end
+      end
+    end
+  end
+
+  assign final_both = (final_count[FrameX] < final_count[FrameZ]) ? final_count[FrameX] :
+      final_count[FrameZ];
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_limit
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        release_limit[b] <= '0;
+      end else if (!buffer_active[b] || !buffer_filled[b]) begin
+        release_limit[b] <= '0;
+      end else if (buffer_complete[b]) begin
+        release_limit[b] <= buffer_count[b];
+      end else if (decode_buffer == 1'(b)) begin
+        release_limit[b] <= final_both;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer life cycle
+  // ===========================================================================
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer
+    assign buffer_free[b] = buffer_active[b] && buffer_complete[b] && buffer_headed[b] &&
+        buffer_drained[b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_buffer     <= 1'b0;
+      decode_buffer   <= 1'b0;
+      buffer_active   <= '0;
+      buffer_filled   <= '0;
+      buffer_complete <= '0;
+      buffer_headed   <= '0;
+      buffer_read     <= '0;
+      buffer_drained  <= '0;
+      buffer_count    <= '0;
+    end else begin
+      for (int b = 0; b < FRAME_BUFFERS; b++) begin
+        if (buffer_free[b]) buffer_active[b] <= 1'b0;
+      end
+
+      if (commit_fire) begin
+        buffer_count[fill_buffer] <= commit_slot + 1'b1;
+        if (!fill_open) begin
+          buffer_active[fill_buffer]   <= 1'b1;
+          buffer_filled[fill_buffer]   <= 1'b0;
+          buffer_complete[fill_buffer] <= 1'b0;
+          buffer_headed[fill_buffer]   <= 1'b0;
+          buffer_read[fill_buffer]     <= 1'b0;
+          buffer_drained[fill_buffer]  <= 1'b0;
+          decode_buffer                <= fill_buffer;
+        end
+        if (commit_if.last) begin
+          buffer_filled[fill_buffer] <= 1'b1;
+          fill_buffer                <= !fill_buffer;
+        end
+      end
+
+      if (decoding && (&done_seen)) buffer_complete[decode_buffer] <= 1'b1;
+      if (head_wrap) buffer_headed[head_buffer] <= 1'b1;
+      if (beat_wrap) buffer_read[beat_buffer] <= 1'b1;
+      if (drain_pop) buffer_drained[drain_buffer] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Record heads
+  // ===========================================================================
+
+  // Either cursor may reach a buffer again before it has been freed, so a
+  // buffer whose records were all taken is skipped until its next decode.
+  assign head_load = buffer_active[head_buffer] && !buffer_headed[head_buffer] &&
+      (head_slot < release_limit[head_buffer]) && (!head_valid || record_if.head_ready);
+  assign head_wrap = head_load && buffer_filled[head_buffer] &&
+      (head_slot + 1'b1 == buffer_count[head_buffer]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid  <= 1'b0;
+      head_buffer <= 1'b0;
+      head_slot   <= '0;
+    end else if (head_load) begin
+      head_valid <= 1'b1;
+      if (head_wrap) begin
+        head_buffer <= !head_buffer;
+        head_slot   <= '0;
+      end else begin
+        head_slot <= head_slot + 1'b1;
+      end
+    end else if (record_if.head_ready) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_round  <= slot_round[head_buffer][head_slot];
+      head_flip_x <= slot_flip_x[head_buffer][head_slot];
+      head_flip_z <= slot_flip_z[head_buffer][head_slot];
+    end
+  end
+
+  assign record_if.head_valid = head_valid;
+  assign record_if.head_round = head_round;
+  assign record_if.logical_x  = head_flip_x;
+  assign record_if.logical_z  = head_flip_z;
+
+  // ===========================================================================
+  // Record beats
+  // ===========================================================================
+
+  logic      [       LAYER_W-1:0]             beat_slot;
+  logic      [    BEAT_IDX_W-1:0]             beat_word;
+  logic      [      AddressW-1:0]             beat_address;
+  logic      [      AddressW-1:0]             record_base;
+  logic                                       beat_record_end;
+  logic                                       beat_issue;
+  logic      [  SRAM_LATENCY-1:0]             return_valid;
+  logic      [  SRAM_LATENCY-1:0]             return_last;
+  logic      [  SRAM_LATENCY-1:0]             return_end;
+  logic      [  SRAM_LATENCY-1:0]             return_buffer;
+  logic      [PrefetchCountW-1:0]             inflight;
+  logic      [PrefetchCountW-1:0]             prefetch_count;
+  // Credits keep the prefetch FIFO from overflowing, and the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       prefetch_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  prefetch_t                                  prefetch_in;
+  prefetch_t                                  prefetch_out;
+  logic      [ FRAME_BUFFERS-1:0]             store_read;
+  logic      [ FRAME_BUFFERS-1:0]             store_toggle;
+  logic      [ FRAME_BUFFERS-1:0]             store_out_valid;
+  logic      [ FRAME_BUFFERS-1:0][BEAT_W-1:0] store_out_data;
+
+  // Toggles own the RAM port, and a beat read waits for a free cycle
+  assign beat_issue = buffer_active[beat_buffer] && !buffer_read[beat_buffer] &&
+      (beat_slot < release_limit[beat_buffer]) &&
+      ((inflight + prefetch_count) < PrefetchCountW'(PrefetchDepth)) &&
+      !(toggle_c_valid && toggle_c_buffer == beat_buffer);
+  assign beat_record_end = (beat_word + 1'b1 == slot_beats[beat_buffer][beat_slot]);
+  assign beat_wrap = beat_issue && beat_record_end && buffer_filled[beat_buffer] &&
+      (beat_slot + 1'b1 == buffer_count[beat_buffer]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_buffer  <= 1'b0;
+      beat_slot    <= '0;
+      beat_word    <= '0;
+      beat_address <= '0;
+      record_base  <= '0;
+    end else if (beat_issue) begin
+      if (beat_wrap) begin
+        beat_buffer  <= !beat_buffer;
+        beat_slot    <= '0;
+        beat_word    <= '0;
+        beat_address <= '0;
+        record_base  <= '0;
+      end else if (beat_record_end) begin
+        beat_slot    <= beat_slot + 1'b1;
+        beat_word    <= '0;
+        beat_address <= record_base + AddressW'(RECORD_BEATS);
+        record_base  <= record_base + AddressW'(RECORD_BEATS);
+      end else begin
+        beat_word    <= beat_word + 1'b1;
+        beat_address <= beat_address + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid <= '0;
+      inflight     <= '0;
+    end else begin
+      return_valid <= {return_valid[SRAM_LATENCY-2:0], beat_issue};
+      if (beat_issue && !return_valid[SRAM_LATENCY-1]) inflight <= inflight + 1'b1;
+      else if (return_valid[SRAM_LATENCY-1] && !beat_issue) inflight <= inflight - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_last   <= {return_last[SRAM_LATENCY-2:0], beat_record_end};
+    return_end    <= {return_end[SRAM_LATENCY-2:0], beat_wrap};
+    return_buffer <= {return_buffer[SRAM_LATENCY-2:0], beat_buffer};
+  end
+
+  assign prefetch_in = '{
+          data: store_out_data[return_buffer[SRAM_LATENCY-1]],
+          last: return_last[SRAM_LATENCY-1],
+          buffer_end: return_end[SRAM_LATENCY-1],
+          buffer: return_buffer[SRAM_LATENCY-1]
+      };
+
+  cq_fifo #(
+      .WIDTH($bits(prefetch_t)),
+      .DEPTH(PrefetchDepth)
+  ) u_prefetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(|store_out_valid),
+      .push_ready(prefetch_push_ready),
+      .push_data (prefetch_in),
+      .pop_valid (record_if.beat_valid),
+      .pop_ready (record_if.beat_ready),
+      .pop_data  (prefetch_out),
+      .count     (prefetch_count)
+  );
+
+  assign record_if.beat_data = prefetch_out.data;
+  assign record_if.beat_last = prefetch_out.last;
+
+  assign drain_pop = record_if.beat_valid && record_if.beat_ready && prefetch_out.buffer_end;
+  assign drain_buffer = prefetch_out.buffer;
+
+  // ===========================================================================
+  // Record buffer RAMs
+  // ===========================================================================
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_store
+    assign store_toggle[b] = toggle_c_valid && (toggle_c_buffer == 1'(b));
+    assign store_read[b]   = beat_issue && (beat_buffer == 1'(b));
+
+    cq_frame_store #(
+        .WORDS(StoreWords)
+    ) u_store (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ready         (store_ready[b]),
+        .toggle_valid  (store_toggle[b]),
+        .toggle_address(toggle_c_address),
+        .toggle_offset (toggle_c_offset),
+        .read_valid    (store_read[b]),
+        .read_address  (beat_address),
+        .out_valid     (store_out_valid[b]),
+        .out_data      (store_out_data[b])
+    );
+  end
+
+endmodule

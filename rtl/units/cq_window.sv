@@ -1,0 +1,558 @@
+// =============================================================================
+// cq_window.sv  Slice ring, window formation and decode dispatch
+// =============================================================================
+
+module cq_window
+  import cq_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          cq_bank_if.user     bank_if,
+          cq_desc_if.window   desc_if,
+          cq_defect_if.window grow_x_if,
+          cq_defect_if.window grow_z_if,
+          cq_defect_if.window peel_x_if,
+          cq_defect_if.window peel_z_if,
+          cq_carry_if.window  carry_x_if,
+          cq_carry_if.window  carry_z_if,
+          cq_commit_if.window commit_if
+);
+
+  // ===========================================================================
+  // Types and constants
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    WINDOW_NORMAL,
+    WINDOW_FINAL,
+    WINDOW_EPOCH
+  } window_kind_e;
+
+  typedef enum logic [1:0] {
+    SCAN_START,
+    SCAN_WALK,
+    SCAN_FORMED
+  } scan_state_e;
+
+  typedef enum logic [2:0] {
+    PASS_IDLE,
+    PASS_GROW,
+    PASS_GROW_WAIT,
+    PASS_PEEL,
+    PASS_PEEL_WAIT,
+    PASS_FINISHED
+  } pass_state_e;
+
+  localparam int RingAddressW = $clog2(LAYER_MAX);
+  localparam logic [STATUS_W-1:0] ClosureFlag = STATUS_W'(1) << STATUS_CLOSURE;
+
+  function automatic logic [LAYER_W-1:0] ring_add(input logic [LAYER_W-1:0] index,
+                                                  input logic [LAYER_W-1:0] offset);
+    logic [LAYER_W:0] sum;
+    sum = {1'b0, index} + {1'b0, offset};
+    if (sum >= (LAYER_W + 1)'(LAYER_MAX)) sum = sum - (LAYER_W + 1)'(LAYER_MAX);
+    return sum[LAYER_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Ring state
+  // ===========================================================================
+
+  cq_round_t [LAYER_MAX-1:0] slice_round;
+  logic      [LAYER_MAX-1:0] slice_hole;
+  logic      [  LAYER_W-1:0] head;
+  logic      [  LAYER_W-1:0] tail;
+  logic      [  LAYER_W-1:0] alloc_count;
+  logic      [  LAYER_W-1:0] loaded_count;
+  logic                      room;
+
+  logic                      alloc;
+  cq_round_t                 alloc_round;
+  logic                      loaded;
+  logic                      expanding;
+  logic                      write_x;
+  logic                      write_z;
+  logic      [  LAYER_W-1:0] write_slice;
+  logic      [ STAB_MAX-1:0] write_data;
+
+  logic                      decode_active;
+  logic                      release_window;
+  logic      [  LAYER_W-1:0] decode_commit;
+  logic      [  LAYER_W-1:0] release_count;
+
+  assign room          = (alloc_count != LAYER_W'(LAYER_MAX));
+  assign release_count = release_window ? decode_commit : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head         <= '0;
+      tail         <= '0;
+      alloc_count  <= '0;
+      loaded_count <= '0;
+    end else begin
+      if (alloc) tail <= ring_add(tail, LAYER_W'(1));
+      if (release_window) head <= ring_add(head, decode_commit);
+      alloc_count  <= alloc_count + LAYER_W'(alloc) - release_count;
+      loaded_count <= loaded_count + LAYER_W'(loaded) - release_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) slice_round[tail] <= alloc_round;
+  end
+
+  for (genvar i = 0; i < LAYER_MAX; i++) begin : g_hole
+    assign slice_hole[i] = slice_round[i].flags[STATUS_HOLE];
+  end
+
+  // ===========================================================================
+  // Descriptor intake
+  // ===========================================================================
+
+  cq_window_load u_load (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .desc_valid (desc_if.valid),
+      .desc_ready (desc_if.ready),
+      .desc       (desc_if.desc),
+      .read_enable(desc_if.read_enable),
+      .read_slot  (desc_if.read_slot),
+      .read_word  (desc_if.read_word),
+      .read_data  (desc_if.read_data),
+      .free       (desc_if.free),
+      .room       (room),
+      .tail       (tail),
+      .alloc      (alloc),
+      .alloc_round(alloc_round),
+      .loaded     (loaded),
+      .expanding  (expanding),
+      .write_x    (write_x),
+      .write_z    (write_z),
+      .write_slice(write_slice),
+      .write_data (write_data)
+  );
+
+  // ===========================================================================
+  // Window formation
+  // ===========================================================================
+
+  // The scanner walks one slice a cycle from the first uncommitted slice and
+  // runs ahead of the decode, so the next window is usually formed by the
+  // time the current one is released.
+  scan_state_e                scan_state;
+  logic         [LAYER_W-1:0] scan_base;
+  logic         [LAYER_W-1:0] scan_index;
+  logic         [LAYER_W-1:0] scan_count;
+  logic         [EPOCH_W-1:0] scan_epoch;
+  logic         [LAYER_W-1:0] scan_span;
+  logic         [STAMP_W-1:0] scan_stamp;
+  // The scanner needs every field of a slice but its round number
+  /* verilator lint_off UNUSEDSIGNAL */
+  cq_round_t                  scan_slice;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [LAYER_W-1:0] base_offset;
+  logic         [LAYER_W-1:0] pending;
+  logic                       scan_present;
+  logic                       next_epoch_waiting;
+  logic                       form;
+  window_kind_e               form_kind;
+  logic         [LAYER_W-1:0] form_layers;
+  logic                       form_closed;
+  logic         [STAMP_W-1:0] form_stamp;
+
+  window_kind_e               formed_kind;
+  logic         [LAYER_W-1:0] formed_layers;
+  logic         [LAYER_W-1:0] formed_commit;
+  logic                       formed_closed;
+  logic         [STAMP_W-1:0] formed_stamp;
+  logic                       formed_bank;
+  logic         [ DIST_W-1:0] formed_distance;
+  logic                       dispatch;
+
+  assign scan_slice         = slice_round[scan_index];
+  assign base_offset        = decode_active ? decode_commit : '0;
+  assign pending            = alloc_count - base_offset;
+  assign scan_present       = (scan_count < pending);
+
+  // A descriptor of a later epoch at the queue head also ends the epoch, but
+  // only once the rounds of a hole run that is still expanding are in the ring.
+  assign next_epoch_waiting = desc_if.valid && (desc_if.desc.epoch != scan_epoch) && !expanding;
+
+  always_comb begin
+    form        = 1'b0;
+    form_kind   = WINDOW_NORMAL;
+    form_layers = scan_count + 1'b1;
+    form_closed = !scan_slice.flags[STATUS_HOLE];
+    form_stamp  = scan_slice.stamp;
+    if (scan_state == SCAN_WALK) begin
+      if (scan_present) begin
+        if (scan_slice.epoch != scan_epoch) begin
+          form        = 1'b1;
+          form_kind   = WINDOW_EPOCH;
+          form_layers = scan_count;
+          form_stamp  = scan_stamp;
+        end else if (scan_slice.flags[STATUS_FINAL]) begin
+          form      = 1'b1;
+          form_kind = WINDOW_FINAL;
+        end else if (form_layers == scan_span) begin
+          form = 1'b1;
+        end
+      end else if (next_epoch_waiting) begin
+        form        = 1'b1;
+        form_kind   = WINDOW_EPOCH;
+        form_layers = scan_count;
+        form_stamp  = scan_stamp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_state <= SCAN_START;
+      scan_base  <= '0;
+      scan_index <= '0;
+      scan_count <= '0;
+    end else begin
+      unique case (scan_state)
+        SCAN_START: begin
+          if (scan_present) scan_state <= SCAN_WALK;
+        end
+        SCAN_WALK: begin
+          if (form) begin
+            scan_state <= SCAN_FORMED;
+          end else if (scan_present) begin
+            scan_count <= scan_count + 1'b1;
+            scan_index <= ring_add(scan_index, LAYER_W'(1));
+          end
+        end
+        SCAN_FORMED: begin
+          if (dispatch) begin
+            scan_state <= SCAN_START;
+            scan_base  <= ring_add(scan_base, formed_commit);
+            scan_index <= ring_add(scan_base, formed_commit);
+            scan_count <= '0;
+          end
+        end
+        default: scan_state <= SCAN_START;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_state == SCAN_START) begin
+      scan_epoch      <= scan_slice.epoch;
+      scan_span       <= LAYER_W'(bank_if.bank[scan_slice.bank].window) << 1;
+      formed_bank     <= scan_slice.bank;
+      formed_distance <= scan_slice.distance;
+    end
+    if (scan_state == SCAN_WALK && scan_present) scan_stamp <= scan_slice.stamp;
+    if (form) begin
+      formed_kind   <= form_kind;
+      formed_layers <= form_layers;
+      formed_commit <= (form_kind == WINDOW_NORMAL) ? (scan_span >> 1) : form_layers;
+      formed_closed <= form_closed;
+      formed_stamp  <= form_stamp;
+    end
+  end
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  window_kind_e                             decode_kind;
+  cq_geometry_t                             decode_geometry;
+  logic                                     decode_start;
+  logic         [STAMP_W-1:0]               decode_stamp;
+  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_apply;
+  logic         [ GRAPHS-1:0][STAB_MAX-1:0] live;
+  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_next;
+  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_held;
+  logic                                     carry_masked;
+  pass_state_e  [ GRAPHS-1:0]               pass_state;
+
+  assign dispatch = (scan_state == SCAN_FORMED) && !decode_active &&
+      (loaded_count >= formed_layers);
+  assign release_window = decode_active && (pass_state[GRAPH_X] == PASS_FINISHED) &&
+      (pass_state[GRAPH_Z] == PASS_FINISHED);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_active <= 1'b0;
+      decode_start  <= 1'b0;
+    end else begin
+      decode_start <= dispatch;
+      if (dispatch) decode_active <= 1'b1;
+      else if (release_window) decode_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch) begin
+      decode_kind                   <= formed_kind;
+      decode_commit                 <= formed_commit;
+      decode_stamp                  <= formed_stamp;
+      decode_geometry.bank          <= formed_bank;
+      decode_geometry.distance      <= formed_distance;
+      decode_geometry.layers        <= formed_layers;
+      decode_geometry.commit_layers <= formed_commit;
+      decode_geometry.closure       <= (formed_kind != WINDOW_NORMAL);
+      unique case (formed_kind)
+        WINDOW_FINAL: decode_geometry.top <= formed_closed ? TOP_CLOSED : TOP_OPEN_DISCARD;
+        WINDOW_EPOCH: decode_geometry.top <= TOP_OPEN_CARRY;
+        default:      decode_geometry.top <= TOP_OPEN_DISCARD;
+      endcase
+    end
+  end
+
+  // Masks of the decode, taken from the bank of its first slice
+  logic [GRAPHS-1:0][STAB_MAX-1:0] present;
+
+  for (genvar p = 0; p < STAB_MAX; p++) begin : g_present
+    assign present[GRAPH_X][p] = stab_present(
+        GRAPH_X, formed_distance, X_ROW_OF_POS[p], X_K_OF_POS[p]
+    );
+    assign present[GRAPH_Z][p] = stab_present(
+        GRAPH_Z, formed_distance, Z_ROW_OF_POS[p], Z_K_OF_POS[p]
+    );
+  end
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_mask
+    always_ff @(posedge clk) begin
+      if (dispatch) begin
+        live[g] <= ~bank_if.bank[formed_bank].dead_stab[g] & present[g];
+        if (carry_masked)
+          carry_apply[g] <= carry_held[g] & bank_if.bank[formed_bank].valid_activation[g];
+        else carry_apply[g] <= carry_held[g];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Carries
+  // ===========================================================================
+
+  logic [GRAPHS-1:0]            carry_valid;
+  logic [GRAPHS-1:0][POS_W-1:0] carry_pos;
+
+  assign carry_valid[GRAPH_X] = carry_x_if.valid;
+  assign carry_valid[GRAPH_Z] = carry_z_if.valid;
+  assign carry_pos[GRAPH_X]   = carry_x_if.pos;
+  assign carry_pos[GRAPH_Z]   = carry_z_if.pos;
+  assign carry_x_if.ready     = decode_active;
+  assign carry_z_if.ready     = decode_active;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_carry
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        carry_next[g] <= '0;
+      end else if (dispatch) begin
+        carry_next[g] <= '0;
+      end else if (decode_active && carry_valid[g]) begin
+        carry_next[g] <= carry_next[g] ^ (STAB_MAX'(1) << carry_pos[g]);
+      end
+    end
+  end
+
+  // An epoch closure keeps its carries unmasked until the next window starts,
+  // because only then is the bank of the new epoch's first slice at hand.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_held   <= '0;
+      carry_masked <= 1'b0;
+    end else if (release_window) begin
+      unique case (decode_kind)
+        WINDOW_FINAL: begin
+          carry_held   <= '0;
+          carry_masked <= 1'b0;
+        end
+        WINDOW_EPOCH: begin
+          carry_held   <= carry_next;
+          carry_masked <= 1'b1;
+        end
+        default: begin
+          carry_held   <= carry_next;
+          carry_masked <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Commit rounds
+  // ===========================================================================
+
+  logic                    commit_valid;
+  cq_round_t               commit_round;
+  logic                    commit_last;
+  logic                    commit_load;
+  logic                    commit_sent;
+  logic      [LAYER_W-1:0] commit_issued;
+  logic      [LAYER_W-1:0] commit_index;
+
+  assign commit_load = decode_active && (commit_issued != decode_commit) &&
+      (!commit_valid || commit_if.ready);
+  assign commit_sent = decode_active && (commit_issued == decode_commit) && !commit_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid  <= 1'b0;
+      commit_issued <= '0;
+      commit_index  <= '0;
+    end else if (dispatch) begin
+      commit_issued <= '0;
+      commit_index  <= scan_base;
+    end else if (commit_load) begin
+      commit_valid  <= 1'b1;
+      commit_issued <= commit_issued + 1'b1;
+      commit_index  <= ring_add(commit_index, LAYER_W'(1));
+    end else if (commit_if.ready) begin
+      commit_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_load) begin
+      commit_round       <= slice_round[commit_index];
+      commit_round.stamp <= decode_stamp;
+      commit_last        <= (commit_issued + 1'b1 == decode_commit);
+      if (decode_geometry.closure) begin
+        commit_round.flags <= slice_round[commit_index].flags | ClosureFlag;
+      end
+    end
+  end
+
+  assign commit_if.valid = commit_valid;
+  assign commit_if.round = commit_round;
+  assign commit_if.last  = commit_last;
+
+  // ===========================================================================
+  // Event RAMs and defect streams, one per graph
+  // ===========================================================================
+
+  logic       [GRAPHS-1:0]               stream_start;
+  logic       [GRAPHS-1:0]               stream_finished;
+  logic       [GRAPHS-1:0]               stream_valid;
+  logic       [GRAPHS-1:0]               stream_ready;
+  cq_vertex_t [GRAPHS-1:0]               stream_vertex;
+  logic       [GRAPHS-1:0]               stream_empty;
+  logic       [GRAPHS-1:0]               stream_last;
+  logic       [GRAPHS-1:0]               ring_read;
+  logic       [GRAPHS-1:0][ LAYER_W-1:0] ring_read_slice;
+  logic       [GRAPHS-1:0][STAB_MAX-1:0] ring_data;
+  logic       [GRAPHS-1:0]               ring_write;
+  logic       [GRAPHS-1:0]               grow_ready;
+  logic       [GRAPHS-1:0]               grow_done;
+  logic       [GRAPHS-1:0]               peel_ready;
+  logic       [GRAPHS-1:0]               peel_done;
+  logic       [GRAPHS-1:0]               grow_done_seen;
+  logic       [GRAPHS-1:0]               peel_done_seen;
+
+  assign ring_write[GRAPH_X] = write_x;
+  assign ring_write[GRAPH_Z] = write_z;
+
+  assign grow_ready[GRAPH_X] = grow_x_if.ready;
+  assign grow_ready[GRAPH_Z] = grow_z_if.ready;
+  assign peel_ready[GRAPH_X] = peel_x_if.ready;
+  assign peel_ready[GRAPH_Z] = peel_z_if.ready;
+  assign grow_done[GRAPH_X]  = grow_x_if.done;
+  assign grow_done[GRAPH_Z]  = grow_z_if.done;
+  assign peel_done[GRAPH_X]  = peel_x_if.done;
+  assign peel_done[GRAPH_Z]  = peel_z_if.done;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_graph
+
+    cq_sram_2p #(
+        .WORDS(LAYER_MAX),
+        .WIDTH(STAB_MAX)
+    ) u_ring (
+        .clk          (clk),
+        .read_enable  (ring_read[g]),
+        .read_address (RingAddressW'(ring_read_slice[g])),
+        .read_data    (ring_data[g]),
+        .write_enable (ring_write[g]),
+        .write_address(RingAddressW'(write_slice)),
+        .write_data   (write_data)
+    );
+
+    cq_window_stream #(
+        .GRAPH(cq_graph_e'(g))
+    ) u_stream (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (stream_start[g]),
+        .head       (head),
+        .layers     (decode_geometry.layers),
+        .hole       (slice_hole),
+        .carry      (carry_apply[g]),
+        .live       (live[g]),
+        .finished   (stream_finished[g]),
+        .read_enable(ring_read[g]),
+        .read_slice (ring_read_slice[g]),
+        .read_data  (ring_data[g]),
+        .out_valid  (stream_valid[g]),
+        .out_ready  (stream_ready[g]),
+        .out_vertex (stream_vertex[g]),
+        .out_empty  (stream_empty[g]),
+        .out_last   (stream_last[g])
+    );
+
+    // Growth of a graph runs while its commit rounds are still being sent.
+    // Peeling waits for the last commit, so cq_frame holds a buffer for the
+    // decode before the first toggle.
+    assign stream_start[g] = ((pass_state[g] == PASS_IDLE) && decode_start) ||
+        ((pass_state[g] == PASS_GROW_WAIT) && grow_done_seen[g] && commit_sent);
+    assign stream_ready[g] = (pass_state[g] == PASS_GROW) ? grow_ready[g] : peel_ready[g];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pass_state[g]     <= PASS_IDLE;
+        grow_done_seen[g] <= 1'b0;
+        peel_done_seen[g] <= 1'b0;
+      end else begin
+        if (dispatch) grow_done_seen[g] <= 1'b0;
+        else if (grow_done[g]) grow_done_seen[g] <= 1'b1;
+        if (dispatch) peel_done_seen[g] <= 1'b0;
+        else if (peel_done[g]) peel_done_seen[g] <= 1'b1;
+
+        unique case (pass_state[g])
+          PASS_IDLE:      if (decode_start) pass_state[g] <= PASS_GROW;
+          PASS_GROW:      if (stream_finished[g]) pass_state[g] <= PASS_GROW_WAIT;
+          PASS_GROW_WAIT: if (stream_start[g]) pass_state[g] <= PASS_PEEL;
+          PASS_PEEL:      if (stream_finished[g]) pass_state[g] <= PASS_PEEL_WAIT;
+          PASS_PEEL_WAIT: if (peel_done_seen[g]) pass_state[g] <= PASS_FINISHED;
+          PASS_FINISHED:  if (release_window) pass_state[g] <= PASS_IDLE;
+          default:        pass_state[g] <= PASS_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine interfaces
+  // ===========================================================================
+
+  assign grow_x_if.valid    = (pass_state[GRAPH_X] == PASS_GROW) && stream_valid[GRAPH_X];
+  assign grow_x_if.geometry = decode_geometry;
+  assign grow_x_if.vertex   = stream_vertex[GRAPH_X];
+  assign grow_x_if.empty    = stream_empty[GRAPH_X];
+  assign grow_x_if.last     = stream_last[GRAPH_X];
+
+  assign grow_z_if.valid    = (pass_state[GRAPH_Z] == PASS_GROW) && stream_valid[GRAPH_Z];
+  assign grow_z_if.geometry = decode_geometry;
+  assign grow_z_if.vertex   = stream_vertex[GRAPH_Z];
+  assign grow_z_if.empty    = stream_empty[GRAPH_Z];
+  assign grow_z_if.last     = stream_last[GRAPH_Z];
+
+  assign peel_x_if.valid    = (pass_state[GRAPH_X] == PASS_PEEL) && stream_valid[GRAPH_X];
+  assign peel_x_if.geometry = decode_geometry;
+  assign peel_x_if.vertex   = stream_vertex[GRAPH_X];
+  assign peel_x_if.empty    = stream_empty[GRAPH_X];
+  assign peel_x_if.last     = stream_last[GRAPH_X];
+
+  assign peel_z_if.valid    = (pass_state[GRAPH_Z] == PASS_PEEL) && stream_valid[GRAPH_Z];
+  assign peel_z_if.geometry = decode_geometry;
+  assign peel_z_if.vertex   = stream_vertex[GRAPH_Z];
+  assign peel_z_if.empty    = stream_empty[GRAPH_Z];
+  assign peel_z_if.last     = stream_last[GRAPH_Z];
+
+endmodule
