@@ -214,7 +214,10 @@ before ``done``.
 When ``cq_window`` dispatches a decode, it first sends the round
 descriptors (``cq_round_t``) of the commit layers to ``cq_frame`` through
 ``cq_commit_if``, in round order, the closure flag added and the stamp set
-to the acceptance time of the window's last round. ``cq_frame`` holds ready
+to the acceptance time of the window's last round (for a dropped run, of
+its newest round). Growth may start while the commit rounds are still being
+sent, and the peel stream waits until every commit round was accepted, so
+the frame always holds a buffer before the first toggle. ``cq_frame`` holds ready
 low while no record buffer is free. It releases round ``j`` of a buffer to
 ``cq_egress`` once ``final_layers`` of both graphs exceeds ``j``, after
 every record of the older buffer. ``cq_record_if`` presents the header of

@@ -654,7 +654,7 @@ The status byte flags the conditions below.
      - a packet was discarded since the previous accepted round
    * - 2
      - HOLE
-     - the round was dropped, its frames are zero
+     - the round was dropped and has no events of its own
    * - 3
      - SPAN
      - the events of the round span a hole
