@@ -352,8 +352,8 @@ package cq_pkg;
     input logic [ROW_W-1:0]  row,
     input logic [KIDX_W-1:0] k
   );
-    if (graph == GRAPH_X) return POS_W'(row * HALF_MAX + k);
-    return POS_W'((row - 1) * (HALF_MAX + 1) + k);
+    if (graph == GRAPH_X) return POS_W'(32'(row) * HALF_MAX + 32'(k));
+    return POS_W'((32'(row) - 1) * (HALF_MAX + 1) + 32'(k));
   endfunction
 
   // Stabilizer (row, k) exists at distance d

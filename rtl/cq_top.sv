@@ -2,9 +2,7 @@
 // cq_top.sv  Chandalar-QEC decoder top level
 // =============================================================================
 
-module cq_top
-  import cq_pkg::*;
-#(
+module cq_top #(
   parameter int MAX_DISTANCE = cq_pkg::MAX_DISTANCE
 ) (
   input  logic                clk,
@@ -13,14 +11,14 @@ module cq_top
   // round stream
   input  logic                s_axis_tvalid,
   output logic                s_axis_tready,
-  input  logic [BEAT_W-1:0]   s_axis_tdata,
+  input  logic [cq_pkg::BEAT_W-1:0]   s_axis_tdata,
   input  logic                s_axis_tlast,
-  input  logic [TUSER_W-1:0]  s_axis_tuser,
+  input  logic [cq_pkg::TUSER_W-1:0]  s_axis_tuser,
 
   // record stream
   output logic                m_axis_tvalid,
   input  logic                m_axis_tready,
-  output logic [BEAT_W-1:0]   m_axis_tdata,
+  output logic [cq_pkg::BEAT_W-1:0]   m_axis_tdata,
   output logic                m_axis_tlast,
 
   // configuration and status
@@ -54,13 +52,13 @@ module cq_top
   cq_commit_if     commit_if ();
   cq_record_if     record_if ();
 
-  cq_defect_if     grow_defect_if [GRAPHS] ();
-  cq_defect_if     peel_defect_if [GRAPHS] ();
-  cq_carry_if      carry_if [GRAPHS] ();
-  cq_graph_if      graph_if [GRAPHS] ();
-  cq_uf_if         uf_if [GRAPHS] ();
-  cq_edge_if       edge_if [GRAPHS] ();
-  cq_correction_if correction_if [GRAPHS] ();
+  cq_defect_if     grow_defect_if [cq_pkg::GRAPHS] ();
+  cq_defect_if     peel_defect_if [cq_pkg::GRAPHS] ();
+  cq_carry_if      carry_if [cq_pkg::GRAPHS] ();
+  cq_graph_if      graph_if [cq_pkg::GRAPHS] ();
+  cq_uf_if         uf_if [cq_pkg::GRAPHS] ();
+  cq_edge_if       edge_if [cq_pkg::GRAPHS] ();
+  cq_correction_if correction_if [cq_pkg::GRAPHS] ();
 
   // ---------------------------------------------------------------------------
   // Control and round path
@@ -111,21 +109,21 @@ module cq_top
     .rst_n       (rst_n),
     .bank_if     (bank_if.user),
     .desc_if     (desc_if.window),
-    .grow_x_if   (grow_defect_if[GRAPH_X].window),
-    .grow_z_if   (grow_defect_if[GRAPH_Z].window),
-    .peel_x_if   (peel_defect_if[GRAPH_X].window),
-    .peel_z_if   (peel_defect_if[GRAPH_Z].window),
-    .carry_x_if  (carry_if[GRAPH_X].window),
-    .carry_z_if  (carry_if[GRAPH_Z].window),
+    .grow_x_if   (grow_defect_if[cq_pkg::GRAPH_X].window),
+    .grow_z_if   (grow_defect_if[cq_pkg::GRAPH_Z].window),
+    .peel_x_if   (peel_defect_if[cq_pkg::GRAPH_X].window),
+    .peel_z_if   (peel_defect_if[cq_pkg::GRAPH_Z].window),
+    .carry_x_if  (carry_if[cq_pkg::GRAPH_X].window),
+    .carry_z_if  (carry_if[cq_pkg::GRAPH_Z].window),
     .commit_if   (commit_if.window)
   );
 
   // ---------------------------------------------------------------------------
   // Decoding engines, one per graph
   // ---------------------------------------------------------------------------
-  for (genvar g = 0; g < GRAPHS; g++) begin : g_engine
+  for (genvar g = 0; g < cq_pkg::GRAPHS; g++) begin : g_engine
     cq_graph #(
-      .GRAPH (cq_graph_e'(g))
+      .GRAPH (cq_pkg::cq_graph_e'(g))
     ) u_graph (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -140,7 +138,7 @@ module cq_top
     );
 
     cq_grow #(
-      .GRAPH (cq_graph_e'(g))
+      .GRAPH (cq_pkg::cq_graph_e'(g))
     ) u_grow (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -151,7 +149,7 @@ module cq_top
     );
 
     cq_peel #(
-      .GRAPH (cq_graph_e'(g))
+      .GRAPH (cq_pkg::cq_graph_e'(g))
     ) u_peel (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -173,8 +171,8 @@ module cq_top
     .rst_n          (rst_n),
     .bank_if        (bank_if.user),
     .commit_if      (commit_if.frame),
-    .xframe_if      (correction_if[GRAPH_Z].frame),
-    .zframe_if      (correction_if[GRAPH_X].frame),
+    .xframe_if      (correction_if[cq_pkg::GRAPH_Z].frame),
+    .zframe_if      (correction_if[cq_pkg::GRAPH_X].frame),
     .record_if      (record_if.frame)
   );
 
