@@ -1,0 +1,55 @@
+# =============================================================================
+# Makefile  Unit testbench of the decoding engine
+# =============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     := $(ROOT)/build/unit_engine
+MODEL     := $(ROOT)/dv/model
+VERILATOR ?= verilator
+
+UNITS   := cq_graph cq_uf cq_grow cq_peel
+
+# Sub-modules are found by name in the unit and common folders, so the bench
+# does not depend on how each unit is split into files.
+SOURCES := $(ROOT)/rtl/cq_pkg.sv \
+           $(wildcard $(ROOT)/rtl/units/*_pkg.sv) \
+           $(ROOT)/rtl/if/cq_bank_if.sv \
+           $(ROOT)/rtl/if/cq_defect_if.sv \
+           $(ROOT)/rtl/if/cq_carry_if.sv \
+           $(ROOT)/rtl/if/cq_graph_if.sv \
+           $(ROOT)/rtl/if/cq_uf_if.sv \
+           $(ROOT)/rtl/if/cq_edge_if.sv \
+           $(ROOT)/rtl/if/cq_correction_if.sv \
+           $(UNITS:%=$(ROOT)/rtl/units/%.sv) \
+           $(foreach unit,$(UNITS),$(wildcard $(ROOT)/rtl/check/$(unit)_*.sv)) \
+           $(ROOT)/rtl/check/cq_fifo_check.sv \
+           $(ROOT)/rtl/check/cq_common_bind.sv \
+           engine_wrap.sv
+
+BENCH   := engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp
+
+FLAGS := --cc --exe --build -j 2 --assert \
+         --x-initial unique --x-assign unique \
+         -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
+         +define+CQ_MAX_DISTANCE=17 \
+         -y $(ROOT)/rtl/units -y $(ROOT)/rtl/common \
+         --top-module engine_wrap -O3 \
+         -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
+         --Mdir $(BUILD)
+
+.PHONY: test build clean
+
+test:
+	@mkdir -p $(dir $(BUILD))
+	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
+	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
+	@$(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7
+
+build: $(BUILD)/Vengine_wrap
+
+$(BUILD)/Vengine_wrap: $(SOURCES) $(BENCH) $(MODEL)/cq_model.h
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(FLAGS) $(SOURCES) $(BENCH) -o Vengine_wrap
+
+clean:
+	rm -rf $(BUILD) $(BUILD).log

@@ -1,0 +1,666 @@
+// =============================================================================
+// engine_tb.cpp  Unit testbench of the decoding engine against the model
+// =============================================================================
+
+#include <algorithm>
+#include <cstdlib>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vengine_wrap.h"
+#include "cq_model.h"
+#include "verilated.h"
+
+using cqm::Bank;
+using cqm::EngineResult;
+using cqm::Geometry;
+using cqm::Sizes;
+using cqm::Toggle;
+using cqm::Vertex;
+
+namespace {
+
+constexpr int      MAX_DISTANCE  = 17;
+constexpr int      STEP_LIMIT    = 256;
+
+const Sizes SIZES(MAX_DISTANCE);
+
+// -----------------------------------------------------------------------------
+// Wide port helpers
+// -----------------------------------------------------------------------------
+template <typename Wide>
+void put_bits(Wide& port, int bit, int width, uint32_t value) {
+  for (int b = 0; b < width; b++) {
+    int      index = bit + b;
+    uint32_t mask  = 1u << (index % 32);
+    if ((value >> b) & 1) port[index / 32] |= mask;
+    else port[index / 32] &= ~mask;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// One decode
+// -----------------------------------------------------------------------------
+struct Decode {
+  std::string         name;
+  Bank                bank;
+  int                 graph = 0;
+  Geometry            geometry;
+  std::vector<Vertex> defects;
+  double              ready = 1.0;   // correction and carry ready probability
+  double              gaps  = 0.0;   // defect stream idle probability
+  uint64_t            limit = 300000;  // watchdog in cycles
+};
+
+struct Observed {
+  std::set<Toggle> toggles;
+  std::set<int>    carries;
+  int              steps       = 0;
+  uint64_t         cycles      = 0;
+  uint64_t         uf_requests = 0;
+  bool             finished    = false;
+  std::vector<std::string> problems;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : dut_(new Vengine_wrap(context)) {}
+  ~Bench() { dut_->final(); }
+
+  std::mt19937_64 rng{5};
+  uint64_t        cycle = 0;
+
+  bool reset() {
+    quiet_inputs();
+    dut_->rst_n = 0;
+    for (int i = 0; i < 8; i++) tick();
+    dut_->rst_n = 1;
+    for (uint64_t wait = 0; wait < 400000; wait++) {
+      settle();
+      if (dut_->init_done) return true;
+      tick();
+    }
+    return false;
+  }
+
+  Observed run(const Decode& decode) {
+    Observed seen;
+    load_bank(decode.bank, rng() & 1);
+    load_geometry(decode);
+    dut_->graph_select = decode.graph;
+
+    std::vector<Vertex> stream = decode.defects;
+    std::sort(stream.begin(), stream.end());
+
+    uint64_t start = cycle;
+    int commit = decode.geometry.commit_layers;
+    int last_final = 0;
+    int grow_dones = 0, peel_dones = 0;
+    bool done_seen = false;
+    uint64_t done_cycle = 0;
+    bool reached_commit = false;
+
+    auto problem = [&seen, this](const std::string& text) {
+      if (seen.problems.size() < 12) seen.problems.push_back("cycle " + std::to_string(cycle) + ": " + text);
+    };
+
+    // grow stream, then peel stream once grow is done
+    size_t next = 0;
+    int phase = 0;
+    bool offer = false;
+    std::uniform_real_distribution<double> uniform(0, 1);
+    for (;;) {
+      if (cycle - start > decode.limit) {
+        problem("watchdog: no done after " + std::to_string(decode.limit) + " cycles (phase " +
+                std::to_string(phase) + ")");
+        break;
+      }
+
+      offer = (phase == 0 || phase == 2) && (offer || uniform(rng) >= decode.gaps);
+      bool empty = stream.empty();
+      if (offer) {
+        if (empty) {
+          put_vertex(Vertex{0, 0, 0}, decode.graph);
+          dut_->stream_empty = 1;
+          dut_->stream_last  = 1;
+        } else {
+          put_vertex(stream[next], decode.graph);
+          dut_->stream_empty = 0;
+          dut_->stream_last  = next + 1 == stream.size();
+        }
+      }
+      dut_->grow_valid = offer && phase == 0;
+      dut_->peel_valid = offer && phase == 2;
+      dut_->correction_ready = uniform(rng) < decode.ready;
+      dut_->carry_ready      = uniform(rng) < decode.ready;
+      settle();
+
+      // release count
+      int final_layers = dut_->final_layers;
+      if (phase >= 2 && !done_seen) {
+        if (final_layers < last_final) problem("final_layers fell from " + std::to_string(last_final));
+        if (final_layers > commit) problem("final_layers " + std::to_string(final_layers) + " above commit layers");
+        if (final_layers == commit) reached_commit = true;
+      } else if (phase < 2 && final_layers != 0) {
+        problem("final_layers " + std::to_string(final_layers) + " before the peel stream");
+      }
+      last_final = final_layers;
+
+      if (dut_->correction_valid && dut_->correction_ready) {
+        Toggle toggle{static_cast<int>(dut_->correction_layer), static_cast<int>(dut_->correction_row),
+                      static_cast<int>(dut_->correction_col)};
+        if (toggle.layer < final_layers)
+          problem("toggle for layer " + std::to_string(toggle.layer) + " after final_layers " +
+                  std::to_string(final_layers));
+        if (done_seen) problem("toggle after done");
+        if (!seen.toggles.erase(toggle)) seen.toggles.insert(toggle);
+      }
+      if (dut_->carry_valid && dut_->carry_ready) {
+        int pos = dut_->carry_pos;
+        if (done_seen) problem("carry after done");
+        if (!seen.carries.erase(pos)) seen.carries.insert(pos);
+      }
+      if (dut_->uf_lane_fire) seen.uf_requests++;
+      if (dut_->uf_peel_fire) seen.uf_requests++;
+
+      if (dut_->grow_done) {
+        grow_dones++;
+        if (phase != 1) problem("grow done while streaming");
+      }
+      if (dut_->peel_done) {
+        peel_dones++;
+        if (phase != 3) problem("peel done while streaming");
+        if (!done_seen) {
+          done_seen  = true;
+          done_cycle = cycle;
+          seen.steps = dut_->steps;
+          if (!reached_commit && final_layers != commit)
+            problem("final_layers " + std::to_string(final_layers) + " short of " + std::to_string(commit) +
+                    " at done");
+        }
+      }
+
+      // handshakes on the defect streams
+      if (offer && ((phase == 0 && dut_->grow_ready) || (phase == 2 && dut_->peel_ready))) {
+        offer = false;
+        if (empty || ++next == stream.size()) {
+          phase++;
+          next = 0;
+        }
+      }
+      bool grow_finished = phase == 1 && grow_dones > 0;
+      tick();
+      if (grow_finished) phase = 2;
+      if (done_seen && cycle - done_cycle > 6) break;
+    }
+
+    dut_->grow_valid = 0;
+    dut_->peel_valid = 0;
+    settle();
+    if (done_seen && dut_->final_layers != 0) problem("final_layers not back to 0 after done");
+    if (grow_dones != 1) problem("grow done pulsed " + std::to_string(grow_dones) + " times");
+    if (peel_dones != 1 && done_seen) problem("peel done pulsed " + std::to_string(peel_dones) + " times");
+    seen.finished = done_seen;
+    seen.cycles   = done_seen ? done_cycle - start : cycle - start;
+    return seen;
+  }
+
+ private:
+  void quiet_inputs() {
+    dut_->grow_valid       = 0;
+    dut_->peel_valid       = 0;
+    dut_->correction_ready = 1;
+    dut_->carry_ready      = 1;
+    dut_->graph_select     = 0;
+  }
+
+  void settle() {
+    dut_->clk = 0;
+    dut_->eval();
+  }
+
+  void tick() {
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    cycle++;
+  }
+
+  void load_bank(const Bank& bank, bool select) {
+    dut_->bank_select = select;
+    dut_->distance    = bank.distance;
+    dut_->window      = bank.window;
+    for (int g = 0; g < 2; g++) {
+      for (int n = 0; n < SIZES.qubit_max; n++)
+        put_bits(dut_->spatial_class, (g * SIZES.qubit_max + n) * 2, 2, bank.spatial_class[g][n]);
+      for (int p = 0; p < SIZES.stab_max; p++) {
+        put_bits(dut_->time_class, (g * SIZES.stab_max + p) * 2, 2, bank.time_class[g][p]);
+        put_bits(dut_->dead_stab, g * SIZES.stab_max + p, 1, bank.dead_stab[g][p]);
+      }
+    }
+    for (int n = 0; n < SIZES.qubit_max; n++) put_bits(dut_->dead_qubit, n, 1, bank.dead_qubit[n]);
+    geo_bank_ = select;
+  }
+
+  void load_geometry(const Decode& decode) {
+    dut_->geo_bank          = geo_bank_;
+    dut_->geo_distance      = decode.geometry.distance;
+    dut_->geo_layers        = decode.geometry.layers;
+    dut_->geo_commit_layers = decode.geometry.commit_layers;
+    dut_->geo_top           = decode.geometry.top;
+    dut_->geo_closure       = decode.geometry.closure;
+  }
+
+  void put_vertex(const Vertex& v, int graph) {
+    dut_->vertex_layer = v.layer;
+    dut_->vertex_row   = v.row;
+    dut_->vertex_k     = v.k;
+    dut_->vertex_address  = v.layer * SIZES.stab_max + cqm::stab_pos(SIZES, graph, v.row, v.k);
+  }
+
+  std::unique_ptr<Vengine_wrap> dut_;
+  bool                          geo_bank_ = false;
+};
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+Bank plain_bank(int distance, int window) {
+  Bank bank = Bank::make_default(MAX_DISTANCE);
+  bank.distance = distance;
+  bank.window   = window;
+  for (int g = 0; g < 2; g++)
+    for (int p = 0; p < SIZES.stab_max; p++) {
+      bool present = cqm::pos_present(SIZES, g, distance, p);
+      bank.valid_act[g][p]  = present;
+      bank.valid_prep[g][p] = present;
+    }
+  for (int n = 0; n < SIZES.qubit_max; n++) {
+    int r = n / MAX_DISTANCE, c = n % MAX_DISTANCE;
+    bank.cut[cqm::XFRAME][n] = r == 0 && c < distance;
+    bank.cut[cqm::ZFRAME][n] = c == 0 && r < distance;
+  }
+  return bank;
+}
+
+Geometry make_geometry(int distance, int layers, int commit, cqm::Top top, bool closure) {
+  Geometry geometry;
+  geometry.distance      = distance;
+  geometry.layers        = layers;
+  geometry.commit_layers = commit;
+  geometry.top           = top;
+  geometry.closure       = closure;
+  return geometry;
+}
+
+bool live(const Bank& bank, int graph, int distance, int pos) {
+  return cqm::pos_present(SIZES, graph, distance, pos) && !bank.dead_stab[graph][pos];
+}
+
+std::vector<Vertex> random_defects(std::mt19937_64& rng, const Bank& bank, int graph, const Geometry& geometry,
+                                   double density) {
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::vector<Vertex> defects;
+  for (int t = 0; t < geometry.layers; t++)
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (live(bank, graph, geometry.distance, p) && uniform(rng) < density)
+        defects.push_back(Vertex{t, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
+  return defects;
+}
+
+bool plaquette_exists(int graph, int distance, int i, int j) {
+  if (graph == 0) return i >= 0 && i <= distance && j >= 1 && j <= distance - 1 && ((i + j) & 1) == 0;
+  return i >= 1 && i <= distance - 1 && j >= 0 && j <= distance && ((i + j) & 1) == 1;
+}
+
+bool next_to_boundary(int graph, int distance, int i, int j) {
+  for (int di : {-1, 1})
+    for (int dj : {-1, 1}) {
+      int r = di < 0 ? i - 1 : i;
+      int c = dj < 0 ? j - 1 : j;
+      if (r < 0 || r >= distance || c < 0 || c >= distance) continue;
+      if (!plaquette_exists(graph, distance, i + di, j + dj)) return true;
+    }
+  return false;
+}
+
+Vertex vertex_at(int graph, int layer, int i, int j) {
+  int k = graph == 0 ? (j - 2 + (i & 1)) / 2 : (j - 1 + (i & 1)) / 2;
+  return Vertex{layer, i, k};
+}
+
+Decode random_decode(std::mt19937_64& rng, int distance, int index, bool dead_heavy) {
+  Decode decode;
+  int window = 1 + static_cast<int>(rng() % distance);
+  decode.bank  = plain_bank(distance, window);
+  decode.graph = static_cast<int>(rng() & 1);
+
+  // weight classes: uniform class 0..3 or random per edge
+  int flavour = index % 5;
+  for (int g = 0; g < 2; g++) {
+    for (int n = 0; n < SIZES.qubit_max; n++) {
+      int r = n / MAX_DISTANCE, c = n % MAX_DISTANCE;
+      if (r >= distance || c >= distance) continue;
+      decode.bank.spatial_class[g][n] = static_cast<uint8_t>(flavour < 4 ? flavour : rng() % 4);
+    }
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (cqm::pos_present(SIZES, g, distance, p))
+        decode.bank.time_class[g][p] = static_cast<uint8_t>(flavour < 4 ? (flavour + index / 5) % 4 : rng() % 4);
+  }
+
+  // dead stabilizers and qubits
+  if (dead_heavy || index % 4 == 3) {
+    int stab_odds  = dead_heavy ? 6 : 20;
+    int qubit_odds = dead_heavy ? 8 : 25;
+    for (int g = 0; g < 2; g++)
+      for (int p = 0; p < SIZES.stab_max; p++)
+        decode.bank.dead_stab[g][p] = cqm::pos_present(SIZES, g, distance, p) && rng() % stab_odds == 0;
+    for (int r = 0; r < distance; r++)
+      for (int c = 0; c < distance; c++)
+        decode.bank.dead_qubit[r * MAX_DISTANCE + c] = rng() % qubit_odds == 0;
+  }
+
+  // normal window or one of the three closures
+  int kind = static_cast<int>(rng() % 4);
+  if (kind == 0) {
+    decode.geometry = make_geometry(distance, 2 * window, window, cqm::TOP_OPEN_DISCARD, false);
+  } else {
+    int layers = 1 + static_cast<int>(rng() % (2 * window));
+    cqm::Top top = kind == 1 ? cqm::TOP_CLOSED : kind == 2 ? cqm::TOP_OPEN_CARRY : cqm::TOP_OPEN_DISCARD;
+    decode.geometry = make_geometry(distance, layers, layers, top, true);
+  }
+
+  double density = distance >= 17 ? 0.01 : 0.03;
+  int roll = static_cast<int>(rng() % 10);
+  if (roll == 0) density = 0.0;
+  if (roll == 1) density = 0.25;
+  decode.defects = random_defects(rng, decode.bank, decode.graph, decode.geometry, density);
+  decode.ready   = (rng() % 3 == 0) ? 0.3 : 1.0;
+  decode.gaps    = (rng() % 3 == 0) ? 0.3 : 0.0;
+  return decode;
+}
+
+// -----------------------------------------------------------------------------
+// Checking
+// -----------------------------------------------------------------------------
+struct Tally {
+  int      decodes  = 0;
+  int      failures = 0;
+  uint64_t cycles   = 0;
+  uint64_t requests = 0;
+  uint64_t toggles  = 0;
+  uint64_t carries  = 0;
+  int      shown    = 0;
+};
+
+std::string describe(const Decode& decode) {
+  char text[200];
+  std::snprintf(text, sizeof(text), "graph %c d %d layers %d commit %d top %d closure %d defects %zu",
+                decode.graph ? 'Z' : 'X', decode.geometry.distance, decode.geometry.layers,
+                decode.geometry.commit_layers, decode.geometry.top, decode.geometry.closure, decode.defects.size());
+  return text;
+}
+
+std::string toggle_text(const Toggle& toggle) {
+  return "(" + std::to_string(toggle.layer) + "," + std::to_string(toggle.row) + "," + std::to_string(toggle.col) + ")";
+}
+
+bool check(Bench& bench, const Decode& decode, Tally& tally) {
+  EngineResult expect;
+  std::vector<std::string> problems;
+  try {
+    expect = cqm::decode_window(decode.bank, decode.graph, decode.geometry, decode.defects);
+    cqm::check_cancellation(decode.bank, decode.graph, decode.geometry, decode.defects, expect);
+  } catch (const std::exception& error) {
+    problems.push_back(std::string("model: ") + error.what());
+  }
+
+  Observed seen = bench.run(decode);
+  problems.insert(problems.end(), seen.problems.begin(), seen.problems.end());
+  if (!seen.finished && !bench.reset()) problems.push_back("init_done never rose after the reset that follows a hang");
+  if (seen.finished) {
+    if (expect.steps >= STEP_LIMIT)
+      problems.push_back("G = " + std::to_string(expect.steps) + " does not fit the steps field");
+    else if (seen.steps != expect.steps)
+      problems.push_back("G expected " + std::to_string(expect.steps) + " seen " + std::to_string(seen.steps));
+    for (const Toggle& toggle : expect.toggles)
+      if (!seen.toggles.count(toggle)) problems.push_back("missing toggle " + toggle_text(toggle));
+    for (const Toggle& toggle : seen.toggles)
+      if (!expect.toggles.count(toggle)) problems.push_back("extra toggle " + toggle_text(toggle));
+    for (int pos : expect.carries)
+      if (!seen.carries.count(pos)) problems.push_back("missing carry " + std::to_string(pos));
+    for (int pos : seen.carries)
+      if (!expect.carries.count(pos)) problems.push_back("extra carry " + std::to_string(pos));
+  }
+
+  tally.decodes++;
+  tally.cycles   += seen.cycles;
+  tally.requests += seen.uf_requests;
+  tally.toggles  += seen.toggles.size();
+  tally.carries  += seen.carries.size();
+  if (problems.empty()) return true;
+  tally.failures++;
+  if (tally.shown++ < 6) {
+    std::printf("  %s: %s\n", decode.name.c_str(), describe(decode).c_str());
+    std::string list;
+    for (const Vertex& v : decode.defects)
+      list += " (" + std::to_string(v.layer) + "," + std::to_string(v.row) + "," + std::to_string(v.k) + ")";
+    if (decode.defects.size() <= 12) std::printf("    defects:%s\n", list.c_str());
+    size_t limit = std::min<size_t>(problems.size(), 10);
+    for (size_t i = 0; i < limit; i++) std::printf("    %s\n", problems[i].c_str());
+  }
+  return false;
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+int main(int argc, char** argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Bench bench(context.get());
+
+  int passed = 0, failed = 0;
+  auto verdict = [&](const std::string& name, const Tally& tally) {
+    bool pass = tally.decodes > 0 && tally.failures == 0;
+    std::printf("%s %s (%d decodes, %d failing, %llu toggles, %llu carries)\n", pass ? "PASS" : "FAIL", name.c_str(),
+                tally.decodes, tally.failures, static_cast<unsigned long long>(tally.toggles),
+                static_cast<unsigned long long>(tally.carries));
+    (pass ? passed : failed)++;
+  };
+
+  if (!bench.reset()) {
+    std::printf("FAIL engine_init (init_done never rose)\n");
+    std::printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
+  std::mt19937_64 rng(21);
+  std::map<int, Tally> rates;
+
+  // random windows per distance
+  for (int distance : {3, 5, 9, 17}) {
+    Tally tally;
+    int count = distance == 17 ? 30 : distance == 9 ? 120 : 200;
+    for (int i = 0; i < count; i++) {
+      Decode decode = random_decode(rng, distance, i, false);
+      decode.name = "random d" + std::to_string(distance) + " #" + std::to_string(i);
+      check(bench, decode, tally);
+    }
+    rates[distance] = tally;
+    verdict("engine_random_d" + std::to_string(distance), tally);
+  }
+
+  // dead stabilizers and qubits
+  {
+    Tally tally;
+    for (int i = 0; i < 120; i++) {
+      int distance = 3 + 2 * static_cast<int>(rng() % 4);
+      Decode decode = random_decode(rng, distance, i, true);
+      decode.name = "dead #" + std::to_string(i);
+      check(bench, decode, tally);
+    }
+    verdict("engine_dead", tally);
+  }
+
+  // every top and window kind at d = 5
+  {
+    Tally tally;
+    for (int i = 0; i < 80; i++) {
+      Decode decode;
+      int window = 1 + i % 5;
+      decode.bank  = plain_bank(5, window);
+      decode.graph = (i / 5) & 1;
+      switch ((i / 10) % 4) {
+        case 0: decode.geometry = make_geometry(5, 2 * window, window, cqm::TOP_OPEN_DISCARD, false); break;
+        case 1: decode.geometry = make_geometry(5, window, window, cqm::TOP_CLOSED, true); break;
+        case 2: decode.geometry = make_geometry(5, 2 * window, 2 * window, cqm::TOP_OPEN_CARRY, true); break;
+        default: decode.geometry = make_geometry(5, 1 + i % (2 * window), 1 + i % (2 * window),
+                                                 cqm::TOP_OPEN_DISCARD, true); break;
+      }
+      decode.defects = random_defects(rng, decode.bank, decode.graph, decode.geometry, 0.06);
+      decode.name = "tops #" + std::to_string(i);
+      check(bench, decode, tally);
+    }
+    verdict("engine_tops_d5", tally);
+  }
+
+  // every event set, normal window and closure at d = 17
+  {
+    Tally tally;
+    for (int i = 0; i < 2; i++) {
+      Decode decode;
+      decode.bank  = plain_bank(17, 17);
+      decode.graph = i & 1;
+      decode.geometry = i == 0 ? make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false)
+                               : make_geometry(17, 34, 34, cqm::TOP_CLOSED, true);
+      decode.defects = random_defects(rng, decode.bank, decode.graph, decode.geometry, 1.0);
+      decode.name = "all events #" + std::to_string(i);
+      decode.limit = 4000000;
+      decode.ready = i == 1 ? 0.2 : 1.0;
+      check(bench, decode, tally);
+      std::printf("  all events %s: %llu cycles\n", describe(decode).c_str(),
+                  static_cast<unsigned long long>(tally.cycles));
+      tally.cycles = 0;
+    }
+    verdict("engine_all_events_d17", tally);
+  }
+
+  // single defects and pairs on boundary vertices at d = 3
+  {
+    Tally tally;
+    for (int graph = 0; graph < 2; graph++)
+      for (int layers = 1; layers <= 2; layers++)
+        for (int p = 0; p < SIZES.stab_max; p++) {
+          if (!cqm::pos_present(SIZES, graph, 3, p)) continue;
+          for (int kind = 0; kind < 2; kind++) {
+            Decode decode;
+            decode.bank  = plain_bank(3, 1);
+            decode.graph = graph;
+            decode.geometry = kind == 0 ? make_geometry(3, layers, layers, cqm::TOP_CLOSED, true)
+                                        : make_geometry(3, 2, 1, cqm::TOP_OPEN_DISCARD, false);
+            decode.defects.push_back(Vertex{0, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
+            for (int q = p + 1; q < SIZES.stab_max && layers == 2; q++)
+              if (cqm::pos_present(SIZES, graph, 3, q)) {
+                decode.defects.push_back(Vertex{1, cqm::pos_row(SIZES, graph, q), cqm::pos_k(SIZES, graph, q)});
+                break;
+              }
+            decode.name = "boundary d3";
+            check(bench, decode, tally);
+          }
+        }
+    verdict("engine_boundary_d3", tally);
+  }
+
+  // a dead stabilizer next to a boundary, with defects beside it
+  {
+    Tally tally;
+    for (int graph = 0; graph < 2; graph++)
+      for (int distance : {3, 5}) {
+        for (int p = 0; p < SIZES.stab_max; p++) {
+          if (!cqm::pos_present(SIZES, graph, distance, p)) continue;
+          int row = cqm::pos_row(SIZES, graph, p), k = cqm::pos_k(SIZES, graph, p);
+          int col = cqm::stab_column(graph, row, k);
+          if (!next_to_boundary(graph, distance, row, col)) continue;
+          Decode decode;
+          decode.bank  = plain_bank(distance, 2);
+          decode.graph = graph;
+          decode.bank.dead_stab[graph][p] = true;
+          decode.geometry = make_geometry(distance, 3, 3, cqm::TOP_CLOSED, true);
+          for (int q = 0; q < SIZES.stab_max; q++) {
+            if (!live(decode.bank, graph, distance, q)) continue;
+            int other_row = cqm::pos_row(SIZES, graph, q), other_k = cqm::pos_k(SIZES, graph, q);
+            int other_col = cqm::stab_column(graph, other_row, other_k);
+            if (std::abs(other_row - row) == 1 && std::abs(other_col - col) == 1)
+              decode.defects.push_back(Vertex{1, other_row, other_k});
+          }
+          decode.name = "dead near boundary";
+          check(bench, decode, tally);
+        }
+      }
+    verdict("engine_dead_next_to_boundary", tally);
+  }
+
+  // two defects four edges apart at d = 9, split between time and space
+  {
+    Tally tally;
+    const int steps[][2] = {{4, 0}, {0, 4}, {2, 2}, {1, 3}, {3, 1}};
+    for (int graph = 0; graph < 2; graph++)
+      for (const auto& step : steps)
+        for (int window : {4, 9}) {
+          Decode decode;
+          decode.bank  = plain_bank(9, window);
+          decode.graph = graph;
+          decode.geometry = make_geometry(9, 2 * window, window, cqm::TOP_OPEN_DISCARD, false);
+          int row = 4, col = graph == 0 ? 4 : 5;
+          decode.defects.push_back(vertex_at(graph, 2, row, col));
+          for (int n = 1; n <= step[1]; n++) {
+            row += 1;
+            col += (n & 1) ? 1 : -1;
+          }
+          decode.defects.push_back(vertex_at(graph, 2 + step[0], row, col));
+          decode.name = "apart " + std::to_string(step[0]) + "+" + std::to_string(step[1]);
+          check(bench, decode, tally);
+        }
+    verdict("engine_rooting_d9", tally);
+  }
+
+  // a lone defect reaching the open top of a normal window at w = 1
+  {
+    Tally tally;
+    for (int distance : {3, 5, 9})
+      for (int graph = 0; graph < 2; graph++)
+        for (int p = 0; p < SIZES.stab_max; p++) {
+          if (!cqm::pos_present(SIZES, graph, distance, p)) continue;
+          Decode decode;
+          decode.bank  = plain_bank(distance, 1);
+          decode.graph = graph;
+          for (int q = 0; q < SIZES.qubit_max; q++) decode.bank.spatial_class[graph][q] = 3;
+          decode.geometry = make_geometry(distance, 2, 1, cqm::TOP_OPEN_DISCARD, false);
+          decode.defects.push_back(Vertex{1, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
+          decode.name = "open top w1";
+          check(bench, decode, tally);
+        }
+    verdict("engine_open_top_w1", tally);
+  }
+
+  for (int distance : {3, 5, 17}) {
+    const Tally& tally = rates[distance];
+    if (tally.decodes == 0 || tally.cycles == 0) continue;
+    std::printf("  d %2d: %.1f cycles per decode, %.3f root-table requests per cycle\n", distance,
+                static_cast<double>(tally.cycles) / tally.decodes,
+                static_cast<double>(tally.requests) / static_cast<double>(tally.cycles));
+  }
+
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed || passed == 0 ? 1 : 0;
+}

@@ -1,0 +1,44 @@
+# =============================================================================
+# Makefile  Unit testbench of cq_uf
+# =============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     := $(ROOT)/build/unit_uf
+VERILATOR ?= verilator
+
+# Sub-modules are found by name in the unit and common folders, so the bench
+# does not depend on how the unit is split into files.
+SOURCES := $(ROOT)/rtl/cq_pkg.sv \
+           $(wildcard $(ROOT)/rtl/units/cq_uf_pkg.sv) \
+           $(ROOT)/rtl/if/cq_uf_if.sv \
+           $(ROOT)/rtl/units/cq_uf.sv \
+           $(wildcard $(ROOT)/rtl/check/cq_uf_*.sv) \
+           $(ROOT)/rtl/check/cq_fifo_check.sv \
+           $(ROOT)/rtl/check/cq_common_bind.sv \
+           uf_wrap.sv
+
+FLAGS := --cc --exe --build -j 2 --assert \
+         --x-initial unique --x-assign unique \
+         -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
+         +define+CQ_MAX_DISTANCE=17 \
+         -y $(ROOT)/rtl/units -y $(ROOT)/rtl/common \
+         --top-module uf_wrap -O3 \
+         -CFLAGS "-std=c++17 -O2" \
+         --Mdir $(BUILD)
+
+.PHONY: test build clean
+
+test:
+	@mkdir -p $(dir $(BUILD))
+	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
+	  { tail -30 $(BUILD).log; echo "FAIL uf_build"; echo "0 passed, 1 failed"; exit 1; }
+	@$(BUILD)/Vuf_wrap +verilator+rand+reset+2 +verilator+seed+11
+
+build: $(BUILD)/Vuf_wrap
+
+$(BUILD)/Vuf_wrap: $(SOURCES) uf_tb.cpp
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(FLAGS) $(SOURCES) uf_tb.cpp -o Vuf_wrap
+
+clean:
+	rm -rf $(BUILD) $(BUILD).log
