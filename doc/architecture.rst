@@ -128,7 +128,7 @@ For each decode, ``cq_window`` sends each graph's defects twice through
 to ``cq_peel``. Defects come in ascending address, one per beat, with the
 window geometry (``cq_geometry_t``) on every beat and ``last`` on the final
 one. A graph without defects gets one beat with ``empty`` and ``last``
-set. The engine unit pulses ``done`` once when it has finished with the
+set. Normal windows are sent with ``TOP_OPEN_DISCARD``. The engine unit pulses ``done`` once when it has finished with the
 decode, after every request it made has completed. Vertex layers are
 relative to the window.
 
@@ -178,7 +178,8 @@ response each. The operations are listed below.
      - root state, ``active_delta``
 
 ``active_delta`` is the change in the number of active clusters, so
-``cq_grow`` keeps the running count without reading roots. The peel port
+``cq_grow`` keeps the running count without reading roots. A request
+waiting for ready is held stable. The peel port
 takes finds only. A union or boundary request whose ``a`` is not a member
 answers ``member`` low and changes nothing, and a defect request must name
 a non-member. ``defect`` in a response is the defect bit of ``a``.

@@ -430,7 +430,9 @@ reset ``pready`` is low and a transfer waits. ``pslverr`` is returned, and
 nothing changes, for an unaligned or unmapped address, a write to a
 read-only register or to the active window, a write to a locked bank or
 locked ``ACT_ROUND``, and a ``CTRL`` write with both commands set. Write
-strobes select the bytes written. Reads of write-only bits return zero.
+strobes select the bytes written, also for ``CTRL``, whose commands are
+decoded after the strobes are applied. Reads of write-only bits return
+zero.
 
 6.2 Registers
 ~~~~~~~~~~~~~
@@ -675,7 +677,10 @@ The status byte flags the conditions below.
 ----------------------
 
 Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
-an event and a clearing write meet in one cycle, the bit stays set. ``irq``
+an event and a clearing write meet in one cycle, the bit stays set. An
+event shows in ``ERR_STATUS``, the counters and ``BACKLOG`` at most four
+cycles after the transfer that causes it. Latency and backlog are reported,
+never used to decide anything. ``irq``
 is high while any bit of ``ERR_STATUS`` is set whose ``IRQ_ENABLE`` bit is
 set, from the cycle after the bit is set.
 
@@ -732,6 +737,8 @@ below.
      - held until the packet resolves
    * - ``CTRL.ARM`` while VALIDATING or PENDING
      - rejected with PENDING, the armed bank is kept
+   * - ``CTRL.DISARM`` completing in cycle ``T+4`` of a validation
+     - the disarm wins and no rejection is reported
    * - write to the shadow window and the activation of that bank
      - cannot meet, the pending bank is locked
    * - ``ERR_STATUS`` write-one-to-clear and a new event on the same bit
