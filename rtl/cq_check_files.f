@@ -1,5 +1,15 @@
 // =============================================================================
 // cq_check_files.f  Bound checker modules for simulation
 // =============================================================================
+rtl/check/cq_cfg_check.sv
+rtl/check/cq_egress_check.sv
 rtl/check/cq_fifo_check.sv
+rtl/check/cq_frame_check.sv
+rtl/check/cq_graph_check.sv
+rtl/check/cq_ingress_check.sv
+rtl/check/cq_status_check.sv
+rtl/check/cq_uf_check.sv
+rtl/check/cq_window_check.sv
+rtl/check/cq_grow_check.sv
+rtl/check/cq_peel_check.sv
 rtl/check/cq_common_bind.sv

@@ -2,6 +2,7 @@
 // cq_files.f  Source list shared by every build
 // =============================================================================
 rtl/cq_pkg.sv
+rtl/units/cq_uf_pkg.sv
 rtl/if/cq_bank_if.sv
 rtl/if/cq_arm_if.sv
 rtl/if/cq_desc_if.sv
@@ -18,14 +19,27 @@ rtl/if/cq_reg_if.sv
 rtl/common/cq_sram_1p.sv
 rtl/common/cq_sram_2p.sv
 rtl/common/cq_fifo.sv
-rtl/units/cq_ingress.sv
 rtl/units/cq_cfg.sv
-rtl/units/cq_status.sv
-rtl/units/cq_window.sv
-rtl/units/cq_graph.sv
-rtl/units/cq_uf.sv
-rtl/units/cq_grow.sv
-rtl/units/cq_peel.sv
-rtl/units/cq_frame.sv
+rtl/units/cq_cfg_bank.sv
+rtl/units/cq_cfg_validate.sv
 rtl/units/cq_egress.sv
+rtl/units/cq_frame.sv
+rtl/units/cq_frame_store.sv
+rtl/units/cq_graph.sv
+rtl/units/cq_graph_query.sv
+rtl/units/cq_grow.sv
+rtl/units/cq_grow_lane.sv
+rtl/units/cq_grow_queue.sv
+rtl/units/cq_grow_support.sv
+rtl/units/cq_ingress.sv
+rtl/units/cq_peel.sv
+rtl/units/cq_peel_tree.sv
+rtl/units/cq_status.sv
+rtl/units/cq_uf.sv
+rtl/units/cq_uf_bank.sv
+rtl/units/cq_uf_commit.sv
+rtl/units/cq_uf_walker.sv
+rtl/units/cq_window.sv
+rtl/units/cq_window_load.sv
+rtl/units/cq_window_stream.sv
 rtl/cq_top.sv

@@ -1,0 +1,408 @@
+// =============================================================================
+// cq_grow_lane.sv  One growth lane: root finds, graph queries, edge tokens
+// =============================================================================
+
+module cq_grow_lane
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic scan,
+
+    // defect load
+    input  logic       load_valid,
+    input  cq_vertex_t load_vertex,
+    output logic       load_ready,
+
+    // vertices popped for this lane
+    input  logic       pop_valid,
+    input  cq_vertex_t pop_vertex,
+    output logic       pop_ready,
+
+    // fusion and boundary events
+    input  logic                 link_valid,
+    input  logic                 link_boundary,
+    input  cq_vertex_t           link_a,
+    input  cq_vertex_t           link_b,
+    input  cq_local_edge_e       link_index,
+    output logic                 link_ready,
+    output logic           [3:0] links_in_flight,
+
+    // root table port
+    output logic       uf_valid,
+    input  logic       uf_ready,
+    output cq_uf_req_t uf_req,
+    input  logic       uf_rsp_valid,
+    // Growth reads only the activity of the root and the delta
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cq_uf_rsp_t uf_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // decoding graph port
+    output logic          query_valid,
+    output cq_vertex_t    query_vertex,
+    input  logic          graph_rsp_valid,
+    input  cq_edge_list_t graph_edges,
+
+    // response effects
+    output logic              delta_valid,
+    output logic signed [2:0] delta,
+    output logic              joined_valid,
+    output cq_vertex_t        joined_vertex,
+
+    // edge tokens in pop order
+    output logic                          token_valid,
+    input  logic                          token_ready,
+    output logic                          token_read,
+    output logic                          token_last,
+    output logic                          token_keep,
+    output cq_vertex_t                    token_vertex,
+    output cq_local_edge_e                token_index,
+    output logic                          token_boundary,
+    output logic                          token_dead,
+    output logic           [WEIGHT_W-1:0] token_weight,
+    output logic           [  EDGE_W-1:0] token_addr,
+    output cq_vertex_t                    token_neighbor,
+
+    // occupancy
+    output logic front_idle,
+    output logic requests_idle,
+    output logic request_held
+);
+
+  // ===========================================================================
+  // Local types and sizes
+  // ===========================================================================
+
+  localparam int RingDepth = 8;
+  localparam int RingIndexWidth = $clog2(RingDepth);
+  localparam int RingCountWidth = $clog2(RingDepth + 1);
+  localparam int PendDepth = 4;
+  localparam int PendCountWidth = $clog2(PendDepth + 1);
+  localparam int RequestDepth = 8;
+  localparam int RequestCountWidth = $clog2(RequestDepth + 1);
+
+  typedef logic [RingIndexWidth-1:0] ring_index_t;
+  typedef logic [RingCountWidth-1:0] ring_count_t;
+  typedef logic [LOCAL_EDGES-1:0] edge_mask_t;
+
+  typedef struct packed {
+    logic                present;
+    logic                boundary;
+    logic                dead;
+    logic [WEIGHT_W-1:0] weight;
+    logic [EDGE_W-1:0]   addr;
+    cq_vertex_t          neighbor;
+  } grow_edge_t;
+
+  typedef grow_edge_t [LOCAL_EDGES-1:0] grow_edges_t;
+
+  typedef struct packed {
+    cq_uf_op_e  op;
+    cq_vertex_t vertex;
+  } request_t;
+
+  // ===========================================================================
+  // Root table requests
+  // ===========================================================================
+
+  logic                                req_valid_q;
+  cq_uf_req_t                          req_q;
+  logic                                req_free;
+  logic                                req_load;
+  cq_uf_req_t                          req_next;
+  logic                                find_pop;
+  logic                                scan_pop;
+  logic                                link_take;
+  logic                                request_push_ready;
+  request_t                            request_push_data;
+  request_t                            request_pop_data;
+  ring_count_t                         ring_count;
+  ring_count_t                         finds_in_flight;
+
+  // Response FIFO state is checked by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                request_pop_valid;
+  logic        [RequestCountWidth-1:0] request_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_free = !req_valid_q || uf_ready;
+
+  // A popped vertex needs a ring slot that its find answer can always take
+  assign load_ready = req_free && request_push_ready;
+  assign pop_ready = scan ? (ring_count != ring_count_t'(RingDepth))
+      : (req_free && request_push_ready && !load_valid
+         && ((RingCountWidth + 1)'(finds_in_flight) + (RingCountWidth + 1)'(ring_count)
+             < (RingCountWidth + 1)'(RingDepth)));
+  assign link_ready = req_free && request_push_ready && !load_valid && !(pop_valid && !scan);
+
+  assign find_pop = pop_valid && pop_ready && !scan;
+  assign scan_pop = pop_valid && pop_ready && scan;
+  assign link_take = link_valid && link_ready;
+
+  always_comb begin
+    req_load          = 1'b0;
+    req_next          = '0;
+    request_push_data = '0;
+    if (load_valid && load_ready) begin
+      req_load             = 1'b1;
+      req_next.op          = UF_DEFECT;
+      req_next.a           = load_vertex;
+      request_push_data.op = UF_DEFECT;
+    end else if (find_pop) begin
+      req_load                 = 1'b1;
+      req_next.op              = UF_FIND;
+      req_next.a               = pop_vertex;
+      request_push_data.op     = UF_FIND;
+      request_push_data.vertex = pop_vertex;
+    end else if (link_take) begin
+      req_load                 = 1'b1;
+      req_next.op              = link_boundary ? UF_BOUNDARY : UF_UNION;
+      req_next.a               = link_a;
+      req_next.b               = link_b;
+      req_next.edge_index      = link_index;
+      request_push_data.op     = req_next.op;
+      request_push_data.vertex = link_b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_free) begin
+      req_valid_q <= req_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_free && req_load) begin
+      req_q <= req_next;
+    end
+  end
+
+  assign uf_valid = req_valid_q;
+  assign uf_req   = req_q;
+
+  cq_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(RequestDepth)
+  ) u_request (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(req_load),
+      .push_ready(request_push_ready),
+      .push_data (request_push_data),
+      .pop_valid (request_pop_valid),
+      .pop_ready (uf_rsp_valid),
+      .pop_data  (request_pop_data),
+      .count     (request_count)
+  );
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  logic rsp_find;
+  logic rsp_link;
+  logic rsp_active;
+
+  assign rsp_find = uf_rsp_valid && (request_pop_data.op == UF_FIND);
+  assign rsp_link   = uf_rsp_valid
+      && ((request_pop_data.op == UF_UNION) || (request_pop_data.op == UF_BOUNDARY));
+  assign rsp_active = uf_rsp.member && uf_rsp.root.parity && !uf_rsp.root.boundary;
+
+  assign delta_valid = uf_rsp_valid;
+  assign delta = uf_rsp.active_delta;
+  assign joined_valid = uf_rsp_valid && (request_pop_data.op == UF_UNION) && uf_rsp.joined;
+  assign joined_vertex = request_pop_data.vertex;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finds_in_flight <= '0;
+      links_in_flight <= '0;
+    end else begin
+      finds_in_flight <= finds_in_flight + ring_count_t'(find_pop) - ring_count_t'(rsp_find);
+      links_in_flight <= links_in_flight + 4'(link_take) - 4'(rsp_link);
+    end
+  end
+
+  // ===========================================================================
+  // Vertex ring
+  // ===========================================================================
+
+  // Popped vertices wait here in pop order. The query pointer sends the
+  // active ones to the graph, and the head turns each into edge tokens.
+  cq_vertex_t                       ring_vertex      [RingDepth];
+  logic                             ring_active      [RingDepth];
+  ring_index_t                      ring_head;
+  ring_index_t                      ring_query;
+  ring_index_t                      ring_tail;
+  ring_count_t                      ring_considered;
+  logic                             ring_push;
+  cq_vertex_t                       ring_push_vertex;
+  logic                             ring_push_active;
+  logic                             ring_pop;
+  logic                             query_step;
+  logic                             query_issue;
+  logic        [  PendCountWidth:0] graph_in_flight;
+  logic                             graph_credit;
+  logic                             query_valid_q;
+  cq_vertex_t                       query_vertex_q;
+  logic        [PendCountWidth-1:0] pend_count;
+
+  assign ring_push = scan_pop || rsp_find;
+  assign ring_push_vertex = scan_pop ? pop_vertex : request_pop_data.vertex;
+  assign ring_push_active = scan_pop || rsp_active;
+
+  assign graph_credit = ((PendCountWidth + 1)'(pend_count) + graph_in_flight
+      < (PendCountWidth + 1)'(PendDepth));
+  assign query_step = (ring_considered != ring_count) && (!ring_active[ring_query] || graph_credit);
+  assign query_issue = query_step && ring_active[ring_query];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_head       <= '0;
+      ring_query      <= '0;
+      ring_tail       <= '0;
+      ring_count      <= '0;
+      ring_considered <= '0;
+      query_valid_q   <= 1'b0;
+      graph_in_flight <= '0;
+    end else begin
+      if (ring_push) ring_tail <= ring_tail + 1'b1;
+      if (query_step) ring_query <= ring_query + 1'b1;
+      if (ring_pop) ring_head <= ring_head + 1'b1;
+      ring_count <= ring_count + ring_count_t'(ring_push) - ring_count_t'(ring_pop);
+      ring_considered <= ring_considered + ring_count_t'(query_step) - ring_count_t'(ring_pop);
+      query_valid_q <= query_issue;
+      graph_in_flight <= graph_in_flight + (PendCountWidth + 1)'(query_issue)
+          - (PendCountWidth + 1)'(graph_rsp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_push) begin
+      ring_vertex[ring_tail] <= ring_push_vertex;
+      ring_active[ring_tail] <= ring_push_active;
+    end
+    if (query_issue) begin
+      query_vertex_q <= ring_vertex[ring_query];
+    end
+  end
+
+  assign query_valid  = query_valid_q;
+  assign query_vertex = query_vertex_q;
+
+  // ===========================================================================
+  // Graph responses
+  // ===========================================================================
+
+  grow_edges_t pend_push_data;
+  grow_edges_t pend_pop_data;
+  logic        pend_pop_valid;
+  logic        pend_pop_ready;
+
+  // Credits keep the response FIFO from overflowing, so its push_ready is
+  // only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        pend_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int index = 0; index < LOCAL_EDGES; index++) begin
+      pend_push_data[index].present  = graph_edges[index].present;
+      pend_push_data[index].boundary = graph_edges[index].boundary;
+      pend_push_data[index].dead     = graph_edges[index].dead;
+      pend_push_data[index].weight   = graph_edges[index].weight;
+      pend_push_data[index].addr     = graph_edges[index].addr;
+      pend_push_data[index].neighbor = graph_edges[index].neighbor;
+    end
+  end
+
+  cq_fifo #(
+      .WIDTH($bits(grow_edges_t)),
+      .DEPTH(PendDepth)
+  ) u_pend (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(graph_rsp_valid),
+      .push_ready(pend_push_ready),
+      .push_data (pend_push_data),
+      .pop_valid (pend_pop_valid),
+      .pop_ready (pend_pop_ready),
+      .pop_data  (pend_pop_data),
+      .count     (pend_count)
+  );
+
+  // ===========================================================================
+  // Edge tokens
+  // ===========================================================================
+
+  edge_mask_t present_mask;
+  edge_mask_t emitted;
+  edge_mask_t remaining;
+  edge_mask_t pick;
+  logic       head_active;
+  logic       token_fire;
+
+  // The present bit of the chosen edge was consumed by the mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  grow_edge_t token_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int index = 0; index < LOCAL_EDGES; index++) begin
+      present_mask[index] = pend_pop_data[index].present;
+    end
+  end
+
+  assign remaining    = present_mask & ~emitted;
+  assign pick         = remaining & (~remaining + 1'b1);
+  assign head_active  = ring_active[ring_head];
+
+  // An inactive vertex is one token that only sends it back to the FIFO
+  assign token_valid  = (ring_considered != '0) && (!head_active || pend_pop_valid);
+  assign token_fire   = token_valid && token_ready;
+  assign token_read   = head_active && (remaining != '0);
+  assign token_last   = !head_active || ((remaining & ~pick) == '0);
+  assign token_keep   = !head_active;
+  assign token_vertex = ring_vertex[ring_head];
+
+  always_comb begin
+    token_edge  = '0;
+    token_index = EDGE_NW;
+    for (int index = 0; index < LOCAL_EDGES; index++) begin
+      if (pick[index]) begin
+        token_edge  = pend_pop_data[index];
+        token_index = cq_local_edge_e'(index);
+      end
+    end
+  end
+
+  assign token_boundary = token_edge.boundary;
+  assign token_dead     = token_edge.dead;
+  assign token_weight   = token_edge.weight;
+  assign token_addr     = token_edge.addr;
+  assign token_neighbor = token_edge.neighbor;
+
+  assign ring_pop       = token_fire && token_last;
+  assign pend_pop_ready = ring_pop && head_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emitted <= '0;
+    end else if (token_fire) begin
+      emitted <= token_last ? '0 : (emitted | pick);
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  assign front_idle = (ring_count == '0) && (finds_in_flight == '0) && (graph_in_flight == '0)
+      && !pend_pop_valid;
+  assign requests_idle = !req_valid_q && (request_count == '0);
+  assign request_held = req_valid_q;
+
+endmodule
