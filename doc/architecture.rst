@@ -129,7 +129,9 @@ to ``cq_peel``. Defects come in ascending address, one per beat, with the
 window geometry (``cq_geometry_t``) on every beat and ``last`` on the final
 one. A graph without defects gets one beat with ``empty`` and ``last``
 set. Normal windows are sent with ``TOP_OPEN_DISCARD``. The engine unit pulses ``done`` once when it has finished with the
-decode, after every request it made has completed. Vertex layers are
+decode, after every request it made has completed. The next decode of a
+graph starts only after its peel is done, because peeling reads the
+support table and the root table of the decode it peels. Vertex layers are
 relative to the window.
 
 3.4 Graph queries

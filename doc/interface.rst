@@ -716,7 +716,7 @@ counters and the errors, and reloads both banks with the default. A record
 that was partly sent is cut off. From the first cycle after reset, the input
 takes beats and the APB completes transfers. The decoder starts its first
 window once its internal memories are initialized, which takes fewer than
-``2 * 2*MAX_DISTANCE*STAB_MAX`` cycles, while rounds collect in the pool.
+8,000 cycles at ``MAX_DISTANCE`` 17, while rounds collect in the pool.
 
 10 Ordering of Simultaneous Requests
 ------------------------------------
