@@ -681,8 +681,9 @@ an event and a clearing write meet in one cycle, the bit stays set. An
 event shows in ``ERR_STATUS``, the counters and ``BACKLOG`` at most four
 cycles after the transfer that causes it. Latency and backlog are reported,
 never used to decide anything. ``irq``
-is high while any bit of ``ERR_STATUS`` is set whose ``IRQ_ENABLE`` bit is
-set, from the cycle after the bit is set.
+is a register: it is high in the cycle after any cycle in which a bit of
+``ERR_STATUS`` and its ``IRQ_ENABLE`` bit are both set, so it rises one
+cycle after the bit is set and falls one cycle after the bit is cleared.
 
 .. list-table:: Error sources
    :header-rows: 1
@@ -717,6 +718,9 @@ that was partly sent is cut off. From the first cycle after reset, the input
 takes beats and the APB completes transfers. The decoder starts its first
 window once its internal memories are initialized, which takes fewer than
 8,000 cycles at ``MAX_DISTANCE`` 17, while rounds collect in the pool.
+That is longer than the pool lasts at one round per 96 cycles, so a stream
+started at once after reset at full size can lose its first rounds to
+overrun, with flagged records.
 
 10 Ordering of Simultaneous Requests
 ------------------------------------
@@ -745,5 +749,7 @@ below.
      - the bit stays set
    * - last record of an epoch retiring and a shadow write
      - the write sees the lock as it stood before the retirement
-   * - reset and any transfer
-     - the transfer is lost
+   * - reset and an APB transfer
+     - the transfer waits with ``pready`` low and completes after reset
+   * - reset and a stream beat
+     - no beat is taken in reset, and a packet cut by reset is lost

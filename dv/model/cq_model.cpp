@@ -975,12 +975,13 @@ struct Model::Impl {
 
   int irq_level(uint64_t cycle) {
     advance(cycle);
-    if (cycle <= irq_enable_written + 1) return -1;
+    // irq is registered, so it follows ERR_STATUS one cycle later
+    if (cycle <= irq_enable_written + 2) return -1;
     bool any = false;
     for (int b = 0; b < ERR_BITS; b++) {
       if (!(irq_enable & (1u << b))) continue;
       bool bit = false;
-      if (!errors[b].value(cycle, bit)) return -1;
+      if (!errors[b].value(cycle - 1, bit)) return -1;
       any = any || bit;
     }
     return any ? 1 : 0;
