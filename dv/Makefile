@@ -1,0 +1,146 @@
+# =============================================================================
+# Makefile  Testbench builds and the test regression
+# =============================================================================
+
+ROOT      := $(abspath ..)
+VERILATOR ?= verilator
+BUILD_D5  := $(ROOT)/build/tb_d5
+BUILD_D17 := $(ROOT)/build/tb_d17
+RESULTS   := $(BUILD_D5)/results
+MODEL_DIR := $(BUILD_D5)/model
+MODEL_LIB := $(MODEL_DIR)/libcqmodel.a
+
+TB_DIR     := $(ROOT)/dv/tb
+TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
+RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
+                         $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
+UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Makefile unit/common/Makefile))
+
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+
+# Lint has its own target, so warnings are printed here but do not stop the
+# testbench build.
+VFLAGS := --cc --top-module cq_top \
+          --assert --x-initial unique --x-assign unique \
+          -O3 -j 2 -Wall -Wno-fatal
+
+CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
+
+# Verilated code at -O1 builds in less than half the time of -O2 and
+# simulates as fast. Its constructor and initial code, several megabytes at
+# full size, gets no optimization. The testbench sources keep -O2 from
+# CXX_FLAGS, which come later on the compiler line.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
+
+TB_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
+RUNTIME    := verilated.o verilated_threads.o
+
+.PHONY: test build build-d5 build-d17 model-lib unit-tests top-tests clean FORCE
+
+# -----------------------------------------------------------------------------
+# Regression
+# -----------------------------------------------------------------------------
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory unit-tests
+	@$(call build_or_fail,d5,$(BUILD_D5))
+	@$(call build_or_fail,d17,$(BUILD_D17))
+	@$(MAKE) --no-print-directory top-tests
+	@cat $(RESULTS)/*.result 2>/dev/null | awk ' \
+	  { passed += $$1; failed += $$2; if ($$2 > 0) names = names " " $$3 } \
+	  END { \
+	    if (names != "") print "failed:" names; \
+	    printf "%d passed, %d failed\n", passed, failed; \
+	    exit (failed > 0 || passed + failed == 0) ? 1 : 0 }'
+
+# A failed build leaves no binary, so no test runs on stale RTL
+define build_or_fail
+$(MAKE) --no-print-directory build-$(1) > $(RESULTS)/build_$(1).log 2>&1 || { \
+  rm -f $(2)/Vcq_top; \
+  tail -n 40 $(RESULTS)/build_$(1).log; \
+  echo "0 1 build_$(1)" > $(RESULTS)/build_$(1).result; \
+  echo "FAIL build_$(1)"; }
+endef
+
+# A unit Makefile that prints its own totals is counted by them, any other by
+# its exit status
+unit-tests:
+	@for dir in $(UNIT_DIRS); do \
+	  name=unit_$$(basename $$dir); \
+	  log=$(RESULTS)/$$name.log; \
+	  if $(MAKE) --no-print-directory -C $$dir test > $$log 2>&1; then status=0; else status=1; fi; \
+	  totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
+	  if [ -n "$$totals" ]; then \
+	    passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
+	    failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
+	    if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	  elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
+	  echo "$$passed $$failed $$name" > $(RESULTS)/$$name.result; \
+	  if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
+	  else tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; fi; \
+	done
+
+# -----------------------------------------------------------------------------
+# Top-level tests, listed by the binaries themselves
+# -----------------------------------------------------------------------------
+TESTS_D5  := $(if $(wildcard $(BUILD_D5)/Vcq_top),$(shell $(BUILD_D5)/Vcq_top +list))
+TESTS_D17 := $(if $(wildcard $(BUILD_D17)/Vcq_top),$(shell $(BUILD_D17)/Vcq_top +list))
+
+top-tests: $(TESTS_D5:%=$(RESULTS)/d5_%.result) $(TESTS_D17:%=$(RESULTS)/d17_%.result)
+
+$(RESULTS)/d5_%.result: FORCE
+	@$(call run_test,$(BUILD_D5),$*,d5_$*)
+
+$(RESULTS)/d17_%.result: FORCE
+	@$(call run_test,$(BUILD_D17),$*,d17_$*)
+
+# run_test(build, test, result name)
+define run_test
+mkdir -p $(RESULTS); \
+if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1; then \
+  echo "1 0 $(3)" > $(RESULTS)/$(3).result; \
+else \
+  echo "0 1 $(3)" > $(RESULTS)/$(3).result; \
+  tail -n 25 $(RESULTS)/$(3).log; \
+fi; \
+grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /' || echo "FAIL $(3) (no result line)"
+endef
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+build: build-d5 build-d17
+
+build-d5: $(BUILD_D5)/Vcq_top
+
+build-d17: $(BUILD_D17)/Vcq_top
+
+# The model's own Makefile builds its library, here into this build folder
+model-lib: FORCE
+	$(MAKE) -C model lib BUILD=$(MODEL_DIR)
+
+$(MODEL_LIB): model-lib
+
+# The RTL is verilated and compiled apart from the testbench, so a change on
+# one side leaves the objects of the other in place
+define tb_build
+$(1)/Vcq_top__ALL.a: $(RTL_FILES)
+	mkdir -p $(1)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+
+$(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=$(2)" $(TB_OBJECTS)
+	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+endef
+
+$(eval $(call tb_build,$(BUILD_D5),5))
+$(eval $(call tb_build,$(BUILD_D17),17))
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD_D5) $(BUILD_D17)
