@@ -6,6 +6,7 @@ TOP        ?= cq_top
 FILE_LISTS ?= rtl/cq_d17.f rtl/cq_d5.f
 BUILD      := build
 WAIVERS    := rtl/lint_waivers.vlt
+CHECKS     := rtl/cq_check_files.f
 
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
@@ -15,8 +16,8 @@ export TMPDIR := /tmp
 lint:
 	@for list in $(FILE_LISTS); do \
 	  echo "lint $$list"; \
-	  verilator --lint-only -Wall $(WAIVERS) -f $$list --top-module $(TOP) || exit 1; \
-	  slang -q -f $$list --top $(TOP) || exit 1; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(CHECKS) --top-module $(TOP) || exit 1; \
+	  slang -q -f $$list -f $(CHECKS) --top $(TOP) || exit 1; \
 	done
 
 elab:

@@ -3,3 +3,16 @@
 // =============================================================================
 
 `verilator_config
+
+// The package mirrors every constant of the specification and the C register
+// header, including the reserved TUSER bit and latencies that units meet by
+// construction rather than by reference
+lint_off -rule UNUSEDPARAM -file "*rtl/cq_pkg.sv"
+
+// The pool word index is sized for record beats and the pool uses only the
+// packet-beat bits of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_desc_if.sv" -match "*read_word*"
+
+// One geometry serves graph, grow and peel; the graph reads only bank,
+// distance, layers and top
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_graph_if.sv" -match "*geometry*"
