@@ -328,7 +328,9 @@ the stabilizer graph and ``XFRAME`` and ``ZFRAME`` the frame.
 Reset loads both banks with the default: ``d = w = MAX_DISTANCE``, every
 class 0, nothing dead, ``cut[XFRAME]`` on row 0, ``cut[ZFRAME]`` on column 0,
 and both reference-valid masks set for every position present at
-``MAX_DISTANCE``. Bank 0 is active and the epoch number is 0.
+``MAX_DISTANCE``. Bank 0 is active and the epoch number is 0. Note that a
+host that lowers the distance must also clear the mask and cut bits that
+fall outside the smaller code, or the bank is rejected with MASK or CUT.
 
 5.2 Arming
 ~~~~~~~~~~
@@ -431,8 +433,9 @@ nothing changes, for an unaligned or unmapped address, a write to a
 read-only register or to the active window, a write to a locked bank or
 locked ``ACT_ROUND``, and a ``CTRL`` write with both commands set. Write
 strobes select the bytes written, also for ``CTRL``, whose commands are
-decoded after the strobes are applied. Reads of write-only bits return
-zero.
+decoded after the strobes are applied, so a ``CTRL`` write without
+``pstrb[0]`` does nothing. Reads of write-only bits return zero, and
+``prdata`` is zero for writes and for transfers that return PSLVERR.
 
 6.2 Registers
 ~~~~~~~~~~~~~
@@ -743,6 +746,11 @@ below.
      - rejected with PENDING, the armed bank is kept
    * - ``CTRL.DISARM`` completing in cycle ``T+4`` of a validation
      - the disarm wins and no rejection is reported
+   * - a PENDING rejection and a validation or LATE rejection in one cycle
+     - one REJECT event, with the reason PENDING kept
+   * - a claimed packet discarded and a held disarm
+     - the claim ends in the discard cycle and the disarm completes from the
+       next cycle, before another first beat can claim the bank
    * - write to the shadow window and the activation of that bank
      - cannot meet, the pending bank is locked
    * - ``ERR_STATUS`` write-one-to-clear and a new event on the same bit

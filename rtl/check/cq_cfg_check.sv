@@ -58,7 +58,7 @@ module cq_cfg_check
   assert property (pslverr |-> psel && penable)
   else $error("pslverr outside an access phase");
 
-  // Read data of the bank windows is taken in the setup phase
+  // cq_cfg decodes the address in the setup phase and uses it in the access phase
   access_after_setup :
   assert property (psel && penable |-> $past(psel) && $stable(paddr) && $stable(pwrite))
   else $error("APB access phase without a matching setup phase");

@@ -179,7 +179,7 @@ module cq_ingress
       tuser_round, arm_if.act_round
   );
 
-  assign arm_if.claim = claim_now || claim_q;
+
   assign arm_if.reject_late = first_fire && arm_if.pending && late;
 
   always_ff @(posedge clk) begin
@@ -275,6 +275,10 @@ module cq_ingress
       end
     end
   end
+
+  // The claim ends in the cycle a claimed packet is discarded, so a held
+  // disarm completes before the next first beat can claim the bank again
+  assign arm_if.claim = (claim_now && !last_fire) || (claim_q && !(last_fire && !accept_now));
 
   assign store_now          = accept_now && !packet_full;
   assign drop_now           = accept_now && packet_full;
