@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py  Draws and runs the one-line RTL mutants
+# =============================================================================
+"""Draw and run one-line RTL mutants.
+
+draw  picks lines once with shuf, half in control logic, and appends rows to
+      the table. Existing rows are never changed.
+run   applies each enabled row to a copy of rtl/ and runs its test there.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "enabled"]
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'1\b", "'0"),
+    (r"'0\b", "'1"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " | "),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|done|start|last|pending|claim|lock|full|empty|count)\b|_valid|_ready|_state")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|inout|parameter|localparam|typedef|`|\)|\(|end\b|begin\b|else\s*$)")
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    match = re.match(r"cq_([a-z]+)", name)
+    return match.group(1) if match else "common"
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        new_text, count = re.subn(pattern, replacement, text, count=1)
+        if count:
+            return new_text
+    return None
+
+
+def candidates():
+    rows = []
+    unit_dir = os.path.join(ROOT, "rtl", "units")
+    for name in sorted(os.listdir(unit_dir)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join("rtl", "units", name)
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                body = text.rstrip("\n")
+                if SKIP.match(body) or not body.strip():
+                    continue
+                code = body.split("//")[0]
+                if mutate(code) is None:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((path, number, code, kind))
+    return rows
+
+
+def shuffled(lines, seed):
+    source = subprocess.run(
+        ["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}", "-nosalt"],
+        input=b"\0" * 65536, capture_output=True, check=True).stdout
+    seed_file = os.path.join(ROOT, "build", "mutants", "seed.bin")
+    os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+    with open(seed_file, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", f"--random-source={seed_file}"],
+                            input="\n".join(lines) + "\n", capture_output=True,
+                            text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy of rtl/\n")
+        handle.write("# and run against the named test. Never applied to the product.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    keys = {f"{path}:{number}": (path, number, code, kind) for path, number, code, kind in pool}
+    control = shuffled([k for k, v in keys.items() if v[3] == "control"], args.seed)
+    data = shuffled([k for k, v in keys.items() if v[3] == "data"], args.seed + 1)
+    picked = control[: args.count // 2] + data[: args.count - args.count // 2]
+    next_id = len(rows) + 1
+    for key in picked:
+        path, number, code, kind = keys[key]
+        rows.append({
+            "id": f"m{next_id:02d}", "unit": unit_of(path), "kind": kind,
+            "file": path, "line": str(number), "old": code.strip(),
+            "new": mutate(code).strip(), "test": args.default_test.get(unit_of(path), "top_d5"),
+            "enabled": "no"})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows drawn, {len(rows)} in table")
+
+
+def apply(row, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    for folder in ("rtl", "dv", "sw"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(target, folder))
+    path = os.path.join(target, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run_row(row):
+    target = os.path.join(ROOT, "build", "mutants", row["id"])
+    if not apply(row, target):
+        return row, "GONE"
+    status = subprocess.run(
+        [os.path.join(ROOT, "dv", "mutants", "run_one.sh"), target, row["test"]]).returncode
+    return row, {0: "SURVIVED", 1: "KILLED"}.get(status, "NOBUILD")
+
+
+def run(args):
+    rows = [row for row in read_table() if row["enabled"] == "yes"]
+    if not rows:
+        print("FAIL no enabled mutant rows")
+        return 1
+    counts = {"KILLED": 0, "SURVIVED": 0, "NOBUILD": 0, "GONE": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(run_row, rows):
+            counts[outcome] += 1
+            print(f"{outcome} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"'{row['old']}' -> '{row['new']}' ({row['test']})", flush=True)
+    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
+          f"{counts['NOBUILD']} did not build, {counts['GONE']} lines gone")
+    failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"]
+    print(f"{counts['KILLED']} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.default_test = {"uf": "unit_uf", "graph": "unit_engine",
+                             "grow": "unit_engine", "peel": "unit_engine"}
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_one.sh  Builds one mutant copy and runs its test
+# =============================================================================
+# Usage: run_one.sh COPY TEST
+# Exit status: 0 the mutant survived, 1 it was killed, 3 it did not build.
+set -u
+
+copy=$1
+test_name=$2
+dv=$copy/dv
+flags=(+verilator+rand+reset+2 +verilator+seed+7)
+
+case "$test_name" in
+  unit_uf|unit_engine)
+    unit_dir=$dv/unit/${test_name#unit_}
+    make -s -C "$unit_dir" build ROOT="$copy" BUILD="$copy/build/$test_name" > "$copy/build.log" 2>&1 || exit 3
+    if make -s -C "$unit_dir" test ROOT="$copy" BUILD="$copy/build/$test_name" > "$copy/test.log" 2>&1; then
+      exit 0
+    fi
+    exit 1
+    ;;
+  top_d5)
+    make -s -C "$dv" build-d5 BUILD_D5="$copy/build/tb_d5" > "$copy/build.log" 2>&1 || exit 3
+    binary=$copy/build/tb_d5/Vcq_top
+    for name in $("$binary" +list); do
+      if ! "$binary" +test="$name" "${flags[@]}" > "$copy/test_$name.log" 2>&1; then
+        echo "killed by $name" > "$copy/test.log"
+        exit 1
+      fi
+    done
+    exit 0
+    ;;
+  *)
+    echo "unknown mutant test $test_name" >&2
+    exit 3
+    ;;
+esac
