@@ -15,7 +15,7 @@ case "$test_name" in
   unit_uf|unit_engine)
     unit_dir=$dv/unit/${test_name#unit_}
     make -s -C "$unit_dir" build ROOT="$copy" BUILD="$copy/build/$test_name" > "$copy/build.log" 2>&1 || exit 3
-    if make -s -C "$unit_dir" test ROOT="$copy" BUILD="$copy/build/$test_name" > "$copy/test.log" 2>&1; then
+    if make -s -C "$unit_dir" test ROOT="$copy" BUILD="$copy/build/$test_name" RUN_ARGS=+fail_fast > "$copy/test.log" 2>&1; then
       exit 0
     fi
     exit 1

@@ -43,7 +43,7 @@ test:
 	@mkdir -p $(dir $(BUILD))
 	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
 	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
-	@$(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7
+	@$(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7 $(RUN_ARGS)
 
 build: $(BUILD)/Vengine_wrap
 

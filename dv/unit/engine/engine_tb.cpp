@@ -28,6 +28,8 @@ namespace {
 constexpr int      MAX_DISTANCE  = 17;
 constexpr int      STEP_LIMIT    = 256;
 
+bool fail_fast = false;
+
 const Sizes SIZES(MAX_DISTANCE);
 
 // -----------------------------------------------------------------------------
@@ -107,6 +109,10 @@ class Bench {
 
     auto problem = [&seen, this](const std::string& text) {
       if (seen.problems.size() < 12) seen.problems.push_back("cycle " + std::to_string(cycle) + ": " + text);
+      if (fail_fast) {
+        std::printf("FAIL cycle %llu: %s\n0 passed, 1 failed\n", static_cast<unsigned long long>(cycle), text.c_str());
+        std::exit(1);
+      }
     };
 
     // grow stream, then peel stream once grow is done
@@ -467,6 +473,8 @@ int main(int argc, char** argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  // Mutant runs stop at the first problem instead of finishing every case
+  fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
   Bench bench(context.get());
 
   int passed = 0, failed = 0;
