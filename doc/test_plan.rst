@@ -1,0 +1,424 @@
+..
+   ============================================================================
+   test_plan.rst  Tests, cover points, targets and coverage
+   ============================================================================
+
+Test Plan
+=========
+
+Chandalar-QEC is verified against a transaction-level reference model that
+was written from the interface and algorithm specifications. Every expected
+value comes from that model or from the ground truth of the noise generator,
+never from the design. The model decodes every window that the block
+decodes, and the scoreboard compares every record bit for bit, checks round
+order, uniqueness and epochs, and checks the cancellation rule of the
+algorithm on every decode. Logical failure is judged only from the true
+error after each final readout.
+
+1 Testbenches
+-------------
+
+The testbenches are listed below. All of them are C++ Verilator benches
+except the one for the shared blocks.
+
+.. list-table:: Testbenches
+   :header-rows: 1
+   :widths: 16 34 14 36
+
+   * - Bench
+     - Design under test
+     - MAX_DISTANCE
+     - Stimulus and checks
+   * - ``dv/tb``
+     - ``cq_top``
+     - 5 and 17
+     - AXI4-Stream and APB4 drivers with random backpressure, noise
+       generator with ground truth, reference model and scoreboard
+   * - ``dv/unit/engine``
+     - ``cq_graph``, ``cq_uf``, ``cq_grow`` and ``cq_peel`` of both graphs
+     - 17
+     - defect streams of random and directed windows, corrections, carries
+       and round release compared with the model's engine
+   * - ``dv/unit/uf``
+     - ``cq_uf``
+     - 17
+     - random request mixes on the lane and peel ports, compared with a
+       root table model, and request rates
+   * - ``dv/unit/common``
+     - ``cq_fifo``, ``cq_sram_1p``, ``cq_sram_2p``
+     - none
+     - SystemVerilog bench, behavioural and macro views of the wrappers
+
+Every run uses a fixed seed and starts from random initial state
+(``+verilator+rand+reset+2`` on a build with ``--x-initial unique
+--x-assign unique``), with assertions on. The bound checkers in
+``rtl/check`` are part of every build. A failing test stays in the
+regression and is reported.
+
+2 Tests
+-------
+
+2.1 Top-level tests
+~~~~~~~~~~~~~~~~~~~
+
+The top-level tests are listed below with what each one covers. The name
+ends in the distance of the traffic. The tests of the MAX_DISTANCE 5 build
+also run in the coverage build.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Test
+     - Build
+     - Covers
+   * - ``registers_d5``
+     - 5
+     - Write strobes, read-only, unaligned and unmapped addresses, writes to
+       the active window, ``ARM`` and ``DISARM`` together, write one to
+       clear, a random walk over both bank windows, and the arm of a bank
+       with random contents.
+   * - ``noisy_d5``
+     - 5
+     - Forty patches at 2% data and measurement noise with junk in absent
+       positions and random output stalls. Overrun is allowed and declared
+       by the records.
+   * - ``noisy_d3``
+     - 5
+     - Distance 3 with window 3, then window 1 from an activation inside a
+       patch.
+   * - ``boundary_d3``
+     - 5
+     - One data error on every boundary qubit and measurement errors on
+       boundary stabilizers in the first and last layers, with no logical
+       failure allowed.
+   * - ``dead_stabilizer_d5``
+     - 5
+     - One dead X and one dead Z stabilizer under noise.
+   * - ``missing_round_d5``
+     - 5
+     - Gaps of 1, 3 and 64 missing rounds and a jump of 65 confirmed by the
+       next round, across the sign change of the round number.
+   * - ``repeat_round_d5``
+     - 5
+     - An exact repeat, a repeat with other data, a stale number and a
+       repeated final readout.
+   * - ``corrupt_round_d5``
+     - 5
+     - A round number with bit 20 flipped, then one with bit 31 flipped.
+   * - ``corrupt_round_pending_d5``
+     - 5
+     - A corrupted number that claims the pending bank and is discarded, so
+       that the next genuine round activates it.
+   * - ``malformed_d5``
+     - 5
+     - Short, long and one-beat packets, two malformed packets in a row,
+       and the MALFORMED interrupt with its clearing write.
+   * - ``reconfig_distance_d5``
+     - 5
+     - Distance 5 to 3 and back with new windows and measurement errors in
+       the last round of each old epoch.
+   * - ``backpressure_pool_d5``
+     - 5
+     - Input bursts during long output stalls overrun the pool, so that
+       holes end inside a patch and at a final readout.
+   * - ``reconfig_random_d5``
+     - 5
+     - Forty random banks armed under traffic, with random weight classes,
+       dead stabilizers and qubits, and some invalid banks.
+   * - ``locked_bank_d5``
+     - 5
+     - Refused writes to the pending bank, the active window and
+       ``ACT_ROUND``, and the rewrite of the old bank in the first transfer
+       after its last record leaves.
+   * - ``reset_mid_traffic_d5``
+     - 5
+     - Reset with a record half sent, reset inside a packet, and an APB
+       read and a first beat in the first cycle after each reset.
+   * - ``arm_race_d5``
+     - 5
+     - The completion of ``CTRL.ARM`` swept across the first beat of the
+       named round, then that of ``CTRL.DISARM``.
+   * - ``activation_stalled_d5``
+     - 5
+     - Activation rounds that arrive while earlier windows wait to be
+       decoded and the output is stalled.
+   * - ``prep_mask_d5``
+     - 5
+     - A bank that masks some references at activation and others at
+       preparation, with data errors in the first round after each readout.
+   * - ``burst_overrun_d5``
+     - 5
+     - Every detector fires for several rounds while the output is held, the
+       pool overruns with a final readout among the dropped rounds, and
+       decoding recovers.
+   * - ``disarm_claim_d5``
+     - 5
+     - ``CTRL.DISARM`` while the activation round holds its claim, with the
+       packet then accepted or discarded as too long.
+   * - ``noisy_d17``
+     - 17
+     - Distance 17 at 0.3% noise, traffic started after the memories are
+       initialized.
+   * - ``backlog_d17``
+     - 17
+     - Traffic from the first cycles after reset, backing up in the pool
+       while the memories are initialized.
+   * - ``reconfig_distance_d17``
+     - 17
+     - Distance 5 to 7 and back with measurement errors on plaquettes that
+       keep, change or lose their reference.
+
+2.2 Engine tests
+~~~~~~~~~~~~~~~~
+
+The engine tests are listed below. Each decode is compared with the
+model's engine for its frame toggles, carries and number of growth steps.
+
+.. list-table:: Engine tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - ``engine_random_d3``, ``_d5``, ``_d9``, ``_d17``
+     - Random windows at each distance.
+   * - ``engine_dead``
+     - Dead stabilizers and dead qubits.
+   * - ``engine_tops_d5``
+     - Every top and window kind at distance 5.
+   * - ``engine_all_events_d17``
+     - Every event set in a normal window and in a closure, which overflows
+       the fusion queue into the recovery scan.
+   * - ``engine_boundary_d3``
+     - Single defects and pairs on boundary vertices.
+   * - ``engine_dead_next_to_boundary``
+     - A dead stabilizer next to a boundary with defects beside it.
+   * - ``engine_rooting_d9``
+     - Two defects four edges apart, split between time and space.
+   * - ``engine_open_top_w1``
+     - A lone defect that reaches the open top of a normal window of one
+       round.
+
+2.3 Root table tests
+~~~~~~~~~~~~~~~~~~~~
+
+The root table tests are listed below.
+
+.. list-table:: Root table tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - ``uf_random_d3``, ``_d5``, ``_d17``
+     - Random defect, find, union and boundary requests with finds on the
+       peel port, at several defect densities.
+   * - ``uf_tag_wrap``
+     - 70,000 decodes, enough to wrap any generation tag of up to 16 bits.
+   * - ``uf_rate_d3``, ``_d5``, ``_d17``
+     - Requests per cycle at full offered load.
+
+3 Measurement Targets
+---------------------
+
+The targets below are measured by make targets of their own, outside the
+regression. A zero-failure accuracy result is reported as an upper bound.
+
+.. list-table:: Measurement targets
+   :header-rows: 1
+   :widths: 16 44 26 14
+
+   * - Target
+     - Condition
+     - Limit
+     - Make target
+   * - Throughput
+     - d = 17, rounds every 96 cycles, 0.3% data and measurement noise,
+       20,000 rounds
+     - no overrun
+     - ``throughput``
+   * - Latency
+     - d = 17, 0.1% noise, TREADY high, at least 10,000 windows, from the
+       acceptance of a window's last round to the last beat of its records
+     - 99.9th percentile at most 600 cycles
+     - ``latency``
+   * - Accuracy
+     - 0.3% noise at d = 5, 9 and 13 on the model, RTL runs bit-exact with
+       it
+     - logical failure rate per round falls with distance
+     - ``accuracy``
+   * - Reconfiguration
+     - 200 random activations under traffic, windows drawn from the
+       sustained range
+     - no lost, repeated or misordered record, and no output stall longer
+       than one window
+     - ``reconfig``
+   * - Coverage
+     - the regression tests on the coverage builds
+     - 90% of lines and branch arms, every cover point hit
+     - ``coverage``
+
+The output stall of a record is counted from its window becoming decodable
+to its last beat, without the cycles in which TREADY is low. One window is
+2w rounds of its epoch, or of the closed epoch for the first window after a
+closure when that is longer.
+
+4 Cover Points
+--------------
+
+The cover points are ``cover property`` statements of the checker
+``cq_cover_points`` (``rtl/check/cq_cover_points.sv``). In the coverage
+builds it is bound to ``cq_top`` and to the engine and root table bench
+wrappers, where the ports of the missing units are tied off. It observes
+unit boundaries only, apart from the phase register and fusion queue
+handshake of ``cq_grow``. The cover points are listed below.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cover point
+     - Hit when
+   * - ``cover_window_normal``
+     - A normal window is streamed to growth.
+   * - ``cover_window_final_closure``
+     - A final-readout closure with a closed top is streamed.
+   * - ``cover_window_dropped_final_closure``
+     - A closure ending on a dropped final-readout round is streamed, with
+       its top open and the boundary corrections discarded.
+   * - ``cover_window_epoch_closure``
+     - An epoch closure with a carrying open top is streamed.
+   * - ``cover_status_gap`` to ``cover_status_final``
+     - A record leaves with the GAP, DISCARD, HOLE, SPAN, TRANSITION,
+       CLOSURE or FINAL bit of its status byte set (seven points).
+   * - ``cover_reject_distance`` to ``cover_reject_busy``
+     - An arm is rejected with reason DISTANCE, WINDOW, MASK, CUT, PENDING,
+       LATE or BUSY (seven points).
+   * - ``cover_gap_largest``
+     - A round is accepted after exactly 64 missing rounds.
+   * - ``cover_jump_confirmed``
+     - A round more than 65 ahead is accepted because it confirms the jump
+       candidate.
+   * - ``cover_overrun_recovery``
+     - A stored round follows a run of dropped rounds.
+   * - ``cover_disarm_during_claim``
+     - ``CTRL.DISARM`` is written while a packet holds a claim.
+   * - ``cover_locked_bank_write``
+     - A write to the shadow bank is refused because the bank is locked.
+   * - ``cover_activation_output_stalled``
+     - An epoch switches while a decode is in flight and a record beat
+       waits for TREADY.
+   * - ``cover_activation_distance_change``
+     - An epoch switches to a bank of another distance.
+   * - ``cover_reset_inside_packet``
+     - Reset is asserted between the beats of an input packet.
+   * - ``cover_reset_inside_record``
+     - Reset is asserted between the beats of a record.
+   * - ``cover_clear_meets_event``
+     - A write-one-to-clear of ``ERR_STATUS`` meets an event on the same
+       bit.
+   * - ``cover_fusion_overflow_scan``
+     - The fusion queue of a graph overflows and growth then enters the
+       recovery scan.
+   * - ``cover_union_equal_sizes``
+     - Two active single-vertex clusters are united.
+   * - ``cover_anchor_lowered``
+     - A root table response gives a cluster a lower anchor than the one it
+       held.
+   * - ``cover_carry_normal_window``
+     - Peeling a normal window carries a time edge into the next window.
+   * - ``cover_carry_epoch_closure``
+     - Peeling an epoch closure carries a time-boundary edge into the next
+       epoch.
+   * - ``cover_toggle_same_word``
+     - One graph toggles the same record word of the same round in two
+       consecutive cycles.
+   * - ``cover_output_stall_long``
+     - A record beat waits for TREADY for more than 100 cycles.
+
+5 Coverage
+----------
+
+5.1 Runs
+~~~~~~~~
+
+``make coverage`` builds three coverage variants with ``--coverage-line
+--coverage-user`` and runs on each the same tests as ``make test``, with the
+same seeds. The runs are listed below. The whole run takes about seven
+minutes on two cores.
+
+.. list-table:: Coverage runs
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Build folder
+     - Bench
+     - Tests
+   * - ``build/cov_uf``
+     - ``dv/unit/uf``
+     - every root table test
+   * - ``build/cov_engine``
+     - ``dv/unit/engine``
+     - every engine test
+   * - ``build/cov_d5``
+     - ``dv/tb`` at MAX_DISTANCE 5
+     - every test of the MAX_DISTANCE 5 build
+
+Each run writes its own coverage file when the model ends. The files are
+merged into ``build/cov_d5/report/merged.dat``, with an lcov copy in
+``merged.info`` and the printed summary in ``summary.txt``.
+
+5.2 Figures
+~~~~~~~~~~~
+
+Coverage is counted over ``rtl/units/*.sv`` only. A line is a source line
+named by a Verilator line point (a statement block or the body of a
+decision), and it is covered when a point naming it was hit in any run and
+any instance. A branch arm is a Verilator branch point (each arm of an
+``if`` and of a conditional operator) or a case item, and it is covered
+when it was hit. The figure of a unit, and the total, is the number of
+covered lines and arms over the number of lines and arms. Files are grouped
+into units by name, so ``cq_grow_lane.sv`` counts to ``cq_grow``.
+
+The target is met when the total reaches 90% and every cover point of
+section 4 was hit in at least one run. The summary lists the largest
+uncovered regions (runs of uncovered lines with the arms missed inside
+them) so that tests can be asked for.
+
+5.3 Result
+~~~~~~~~~~
+
+The outcomes of ``make coverage`` are listed below. Every outcome other
+than a met target ends the run with a non-zero exit status.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - Printed at the end of the summary
+   * - Target met
+     - ``coverage: NN.N% (target 90%)``
+   * - Miss
+     - ``MISS`` for every cover point not hit and for a total below 90%,
+       ``FAIL`` for every failed test (its coverage up to the failure is
+       still counted), then the figure line
+   * - Could not run
+     - ``coverage: could not run:`` with the reason, when a tool or file is
+       missing, a build failed, a run wrote no coverage file, a coverage
+       line could not be parsed, or an exclusion is malformed or matches no
+       point
+
+5.4 Exclusions
+~~~~~~~~~~~~~~
+
+Points are excluded in ``dv/coverage/exclusions.tsv``, one row per line or
+line range with the file, the lines and the reason, separated by tabs. A
+point is excluded when the line it is reported on falls in a row. Only code
+that cannot be reached by any legal stimulus is excluded, for example the
+default arm of a case over a complete enum, or an arm that a bound
+assertion proves unreachable. The reason names why the code cannot be
+reached. Code is never excluded because no test reaches it, because that
+is a missing test. A row that matches no coverage point fails the run, so
+rows are removed together with the code they cover.

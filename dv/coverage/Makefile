@@ -1,0 +1,135 @@
+# =============================================================================
+# Makefile  Coverage builds, runs and report
+# =============================================================================
+
+ROOT       := $(abspath ../..)
+HERE       := $(abspath .)
+BUILD      := $(ROOT)/build
+COV_D5     := $(BUILD)/cov_d5
+COV_UF     := $(BUILD)/cov_uf
+COV_ENGINE := $(BUILD)/cov_engine
+REPORT     := $(COV_D5)/report
+RUNS       := $(REPORT)/runs.tsv
+
+PYTHON     ?= python3
+SHELL      := /bin/bash
+TARGET     ?= 90
+JOBS       ?= 2
+
+# The wrapper adds the coverage options and the cover sources to every
+# Verilator call of the regular bench Makefiles
+WRAPPER       := $(HERE)/verilator_cov.sh
+COVER_SOURCES := $(ROOT)/rtl/check/cq_cover_points.sv \
+                 $(HERE)/cq_cover_bench_bind.sv \
+                 $(HERE)/cq_coverage_dump.sv \
+                 $(HERE)/cq_coverage_dump.cpp \
+                 $(WRAPPER)
+
+RTL_FILES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
+
+# The top-level link needs Verilator's coverage runtime and the file writer
+TOP_RUNTIME := verilated.o verilated_threads.o verilated_cov.o cq_coverage_dump.o
+
+.PHONY: coverage tools run-uf run-engine run-d5 report clean
+
+# -----------------------------------------------------------------------------
+# Whole run
+# -----------------------------------------------------------------------------
+# Every run goes ahead when an earlier one failed, so that the report shows
+# all of them. The report then fails on any run that failed or left no data.
+coverage: tools
+	@rm -rf $(REPORT) $(COV_D5)/data $(COV_UF)/data $(COV_ENGINE)/data
+	@mkdir -p $(REPORT)
+	@: > $(RUNS)
+	@$(MAKE) --no-print-directory run-uf || true
+	@$(MAKE) --no-print-directory run-engine || true
+	@$(MAKE) --no-print-directory run-d5 || true
+	@$(MAKE) --no-print-directory report
+
+tools:
+	@for tool in verilator verilator_coverage $(PYTHON) $(CXX); do \
+	  command -v $$tool > /dev/null || { echo "coverage: could not run: $$tool not found"; exit 2; }; \
+	done
+
+# -----------------------------------------------------------------------------
+# Unit benches, built and run by their own Makefiles
+# -----------------------------------------------------------------------------
+# unit_bench(name, folder)
+define unit_bench
+run-$(1): $(2)/sources.stamp
+	@mkdir -p $(2)/data $(REPORT)
+	@echo "coverage run unit_$(1)"
+	@if CQ_COVERAGE_DIR=$(2)/data CQ_COVERAGE_NAME=$(1) \
+	    $(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$(1) test \
+	      BUILD=$(2)/bench VERILATOR=$(WRAPPER) > $(2)/run.log 2>&1; \
+	 then result=pass; else result=fail; tail -n 20 $(2)/run.log; fi; \
+	 grep -E '^[0-9]+ passed, [0-9]+ failed' $(2)/run.log | tail -n 1 | sed 's/^/  unit_$(1): /'; \
+	 printf 'unit_$(1)\t%s\t%s\n' $$$$result $(2)/data/$(1).dat >> $(RUNS)
+
+# The bench Makefiles find sub-modules by search path and do not rebuild when
+# one of them changes, so any RTL or cover source change forces a new build
+$(2)/sources.stamp: $(COVER_SOURCES) $(RTL_FILES)
+	@mkdir -p $(2)
+	@rm -f $(2)/bench/V$(1)_wrap
+	@touch $$@
+endef
+
+$(eval $(call unit_bench,uf,$(COV_UF)))
+$(eval $(call unit_bench,engine,$(COV_ENGINE)))
+
+# -----------------------------------------------------------------------------
+# Top-level bench at MAX_DISTANCE 5
+# -----------------------------------------------------------------------------
+# The tests are those the bench lists, run by the regression's own rule. No
+# MAX_DISTANCE 17 binary exists in this folder, so none of its tests run.
+run-d5: $(COV_D5)/sources.stamp
+	@mkdir -p $(COV_D5)/data $(REPORT)
+	@echo "coverage build d5"
+	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 \
+	      BUILD_D5=$(COV_D5)/tb VERILATOR=$(WRAPPER) RUNTIME="$(TOP_RUNTIME)" \
+	      > $(COV_D5)/build.log 2>&1; then \
+	  tail -n 30 $(COV_D5)/build.log; \
+	  printf 'd5_build\tnobuild\t-\n' >> $(RUNS); \
+	  exit 1; \
+	fi
+	@echo "coverage run d5 tests"
+	@rm -rf $(COV_D5)/tb/results
+	@CQ_COVERAGE_DIR=$(COV_D5)/data CQ_COVERAGE_NAME=d5 \
+	  $(MAKE) --no-print-directory -j $(JOBS) -C $(ROOT)/dv top-tests \
+	    BUILD_D5=$(COV_D5)/tb BUILD_D17=$(COV_D5)/none > $(COV_D5)/tests.log 2>&1 || true
+	@grep -E '^d5_[A-Za-z0-9_]+: (PASS|FAIL) ' $(COV_D5)/tests.log | sed 's/^/  /' || true
+	@found=0; \
+	 for file in $(COV_D5)/tb/results/d5_*.result; do \
+	   [ -f "$$file" ] || continue; \
+	   found=1; \
+	   read passed failed name < $$file; \
+	   if [ "$$passed" = 1 ] && [ "$$failed" = 0 ]; then result=pass; else result=fail; fi; \
+	   printf '%s\t%s\t%s\n' $$name $$result $(COV_D5)/data/$$name.dat >> $(RUNS); \
+	 done; \
+	 if [ $$found = 0 ]; then printf 'd5_tests\tnorun\t-\n' >> $(RUNS); fi
+
+$(COV_D5)/sources.stamp: $(COVER_SOURCES)
+	@mkdir -p $(COV_D5)
+	@rm -rf $(COV_D5)/tb
+	@touch $@
+
+# -----------------------------------------------------------------------------
+# Merge and report
+# -----------------------------------------------------------------------------
+report:
+	@mkdir -p $(REPORT)
+	@data=$$(ls $(COV_UF)/data/*.dat $(COV_ENGINE)/data/*.dat $(COV_D5)/data/*.dat 2> /dev/null); \
+	 if [ -z "$$data" ]; then echo "coverage: could not run: no coverage data was written"; exit 2; fi; \
+	 verilator_coverage --write $(REPORT)/merged.dat $$data || exit 2
+	@verilator_coverage --write-info $(REPORT)/merged.info $(REPORT)/merged.dat || exit 2
+	@$(PYTHON) $(HERE)/coverage_report.py \
+	  --root $(ROOT) \
+	  --data $(REPORT)/merged.dat \
+	  --runs $(RUNS) \
+	  --exclusions $(HERE)/exclusions.tsv \
+	  --cover-source $(ROOT)/rtl/check/cq_cover_points.sv \
+	  --target $(TARGET) | tee $(REPORT)/summary.txt; \
+	 exit $${PIPESTATUS[0]}
+
+clean:
+	rm -rf $(COV_D5) $(COV_UF) $(COV_ENGINE)

@@ -1,0 +1,524 @@
+// =============================================================================
+// cq_cover_points.sv  Test plan cover points
+// =============================================================================
+
+module cq_cover_points
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Whole interface fields are connected and only some of their bits are
+    // covered, so unused bits are expected here.
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // register port
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [          31:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic                  pready,
+    input logic                  pslverr,
+
+    // round and record streams
+    input logic              s_axis_tvalid,
+    input logic              s_axis_tready,
+    input logic              s_axis_tlast,
+    input logic              m_axis_tvalid,
+    input logic              m_axis_tready,
+    input logic [BEAT_W-1:0] m_axis_tdata,
+    input logic              m_axis_tlast,
+
+    // arming, banks and status events
+    input logic                          claim,
+    input logic                          activate,
+    input logic                          pending_bank,
+    input logic                          active_bank,
+    input logic       [       1:0][DIST_W-1:0] bank_distance,
+    input logic                          reject,
+    input cq_reject_e                    reject_reason,
+    input logic       [ERR_BITS-1:0]     error_events,
+
+    // descriptor queue head
+    input logic     desc_valid,
+    input logic     desc_ready,
+    input cq_desc_t desc,
+
+    // engines
+    input logic         [GRAPHS-1:0]                   grow_valid,
+    input logic         [GRAPHS-1:0]                   grow_ready,
+    input cq_geometry_t [GRAPHS-1:0]                   grow_geometry,
+    input logic         [GRAPHS-1:0]                   peel_valid,
+    input cq_geometry_t [GRAPHS-1:0]                   peel_geometry,
+    input logic         [GRAPHS-1:0]                   peel_done,
+    input logic         [GRAPHS-1:0]                   carry_valid,
+    input logic         [GRAPHS-1:0]                   carry_ready,
+    input logic         [GRAPHS-1:0]                   toggle_valid,
+    input logic         [GRAPHS-1:0]                   toggle_ready,
+    input logic         [GRAPHS-1:0][     LAYER_W-1:0] toggle_layer,
+    input logic         [GRAPHS-1:0][       ROW_W-1:0] toggle_row,
+    input logic         [GRAPHS-1:0][       COL_W-1:0] toggle_col,
+    input logic         [GRAPHS-1:0]                   decode_start,
+    input logic         [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp_valid,
+    input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
+    input logic         [GRAPHS-1:0][             3:0] grow_state,
+    input logic         [GRAPHS-1:0]                   event_push_valid,
+    input logic         [GRAPHS-1:0]                   event_push_ready
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Phase encoding of cq_grow's recovery scan, as in cq_grow_check
+  localparam logic [3:0] GrowStateScan = 4'd7;
+  localparam int StallCountW = 8;
+  localparam int OutputStallCycles = 100;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Stream and register handshakes
+  // ===========================================================================
+  logic apb_write;
+  logic ctrl_write;
+  logic input_fire;
+  logic output_fire;
+  logic desc_fire;
+
+  assign apb_write   = psel && penable && pready && pwrite;
+  assign ctrl_write  = apb_write && paddr == REG_CTRL && pstrb[0];
+  assign input_fire  = s_axis_tvalid && s_axis_tready;
+  assign output_fire = m_axis_tvalid && m_axis_tready;
+  assign desc_fire   = desc_valid && desc_ready;
+
+  // ---------------------------------------------------------------------------
+  // Open packets and records
+  // ---------------------------------------------------------------------------
+  logic packet_open;
+  logic record_open;
+  logic header_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open <= 1'b0;
+      record_open <= 1'b0;
+    end else begin
+      if (input_fire) packet_open <= !s_axis_tlast;
+      if (output_fire) record_open <= !m_axis_tlast;
+    end
+  end
+
+  assign header_beat = output_fire && !record_open;
+
+  // ---------------------------------------------------------------------------
+  // Output stall length
+  // ---------------------------------------------------------------------------
+  logic [StallCountW-1:0] stall_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_cycles <= '0;
+    end else if (m_axis_tvalid && !m_axis_tready) begin
+      if (stall_cycles != '1) stall_cycles <= stall_cycles + 1'b1;
+    end else begin
+      stall_cycles <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Accepted round sequence
+  // ===========================================================================
+  logic [ROUND_W-1:0] last_round;
+  logic               last_round_valid;
+  logic               last_desc_hole;
+  logic [ROUND_W-1:0] round_step;
+
+  assign round_step = desc.round - last_round;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_round_valid <= 1'b0;
+      last_desc_hole   <= 1'b0;
+      last_round       <= '0;
+    end else if (desc_fire) begin
+      last_round_valid <= 1'b1;
+      last_desc_hole   <= desc.hole;
+      last_round       <= desc.hole ? desc.round + ROUND_W'(desc.hole_count) - 1'b1 : desc.round;
+    end
+  end
+
+  // ===========================================================================
+  // Engines
+  // ===========================================================================
+  logic [GRAPHS-1:0] window_normal;
+  logic [GRAPHS-1:0] window_final;
+  logic [GRAPHS-1:0] window_final_dropped;
+  logic [GRAPHS-1:0] window_epoch;
+  logic [GRAPHS-1:0] decode_busy;
+  logic [GRAPHS-1:0] carry_normal;
+  logic [GRAPHS-1:0] carry_epoch;
+  logic [GRAPHS-1:0] toggle_same_word;
+  logic [GRAPHS-1:0] union_equal;
+  logic [GRAPHS-1:0] anchor_lowered;
+  logic [GRAPHS-1:0] overflow_scan;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_graph
+    logic grow_beat;
+
+    assign grow_beat = grow_valid[g] && grow_ready[g];
+
+    // -------------------------------------------------------------------------
+    // Window formation
+    // -------------------------------------------------------------------------
+    assign window_normal[g] = grow_beat && !grow_geometry[g].closure &&
+        grow_geometry[g].top == TOP_OPEN_DISCARD;
+    assign window_final[g] = grow_beat && grow_geometry[g].closure &&
+        grow_geometry[g].top == TOP_CLOSED;
+    assign window_final_dropped[g] = grow_beat && grow_geometry[g].closure &&
+        grow_geometry[g].top == TOP_OPEN_DISCARD;
+    assign window_epoch[g] = grow_beat && grow_geometry[g].closure &&
+        grow_geometry[g].top == TOP_OPEN_CARRY;
+
+    // -------------------------------------------------------------------------
+    // Decode in flight and the geometry being peeled
+    // -------------------------------------------------------------------------
+    logic [DIST_W-1:0] peel_distance;
+    cq_top_e           peel_top;
+    logic              peel_closure;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        decode_busy[g] <= 1'b0;
+        peel_distance  <= '0;
+        peel_top       <= TOP_CLOSED;
+        peel_closure   <= 1'b0;
+      end else begin
+        if (grow_beat) decode_busy[g] <= 1'b1;
+        else if (peel_done[g]) decode_busy[g] <= 1'b0;
+        if (peel_valid[g]) begin
+          peel_distance <= peel_geometry[g].distance;
+          peel_top      <= peel_geometry[g].top;
+          peel_closure  <= peel_geometry[g].closure;
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Carries
+    // -------------------------------------------------------------------------
+    logic carry_fire;
+
+    assign carry_fire = carry_valid[g] && carry_ready[g];
+    assign carry_normal[g] = carry_fire && !peel_closure && peel_top == TOP_OPEN_DISCARD;
+    assign carry_epoch[g]  = carry_fire && peel_top == TOP_OPEN_CARRY;
+
+    // -------------------------------------------------------------------------
+    // Frame word of each toggle
+    // -------------------------------------------------------------------------
+    // The X graph corrects the Z frame, which follows the d*d X-frame bits
+    logic                toggle_fire;
+    int unsigned         toggle_bit;
+    logic [BEAT_IDX_W-1:0] toggle_word;
+    logic                last_toggle;
+    logic [LAYER_W-1:0]  last_layer;
+    logic [BEAT_IDX_W-1:0] last_word;
+
+    assign toggle_fire = toggle_valid[g] && toggle_ready[g];
+
+    always_comb begin
+      toggle_bit = HEADER_W + int'(toggle_row[g]) * int'(peel_distance) + int'(toggle_col[g]);
+      if (g == int'(GRAPH_X)) toggle_bit += int'(peel_distance) * int'(peel_distance);
+      toggle_word = BEAT_IDX_W'(toggle_bit >> $clog2(BEAT_W));
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_toggle <= 1'b0;
+        last_layer  <= '0;
+        last_word   <= '0;
+      end else begin
+        last_toggle <= toggle_fire;
+        last_layer  <= toggle_layer[g];
+        last_word   <= toggle_word;
+      end
+    end
+
+    assign toggle_same_word[g] = toggle_fire && last_toggle && toggle_layer[g] == last_layer &&
+        toggle_word == last_word;
+
+    // -------------------------------------------------------------------------
+    // Root table responses
+    // -------------------------------------------------------------------------
+    // Two singletons are the only pair whose union gives size 2, and two
+    // active singletons lower the active count by two.
+    logic [GROW_LANES-1:0] equal_lane;
+    logic [GROW_LANES-1:0] lowered_lane;
+
+    // Last anchor seen per root in this decode, as vertex address and local
+    // edge. A root changes state only through a request whose response names
+    // it, so the table stays exact for every vertex that is still a root.
+    localparam int AnchorKeyW = VERTEX_W + 3;
+
+    logic [VERTEX_MAX-1:0] root_known;
+    logic [VERTEX_MAX-1:0] root_anchored;
+    logic [AnchorKeyW-1:0] root_anchor [VERTEX_MAX];
+
+    logic [GROW_LANES-1:0]                 rsp_member;
+    logic [GROW_LANES-1:0]                 rsp_in_range;
+    logic [GROW_LANES-1:0][  VERTEX_W-1:0] rsp_root;
+    logic [GROW_LANES-1:0][AnchorKeyW-1:0] rsp_anchor;
+
+    for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+      assign rsp_member[lane]   = uf_rsp_valid[g][lane] && uf_rsp[g][lane].member;
+      assign rsp_root[lane]     = uf_rsp[g][lane].root.root;
+      assign rsp_in_range[lane] = int'(rsp_root[lane]) < VERTEX_MAX;
+      assign rsp_anchor[lane]   = {
+        uf_rsp[g][lane].root.anchor.vertex.addr, uf_rsp[g][lane].root.anchor.edge_index
+      };
+
+      assign equal_lane[lane] = rsp_member[lane] && !uf_rsp[g][lane].joined &&
+          int'(uf_rsp[g][lane].root.size) == 2 && uf_rsp[g][lane].active_delta == -3'sd2;
+
+      assign lowered_lane[lane] = rsp_member[lane] && rsp_in_range[lane] &&
+          root_known[rsp_root[lane]] && root_anchored[rsp_root[lane]] &&
+          uf_rsp[g][lane].root.anchor.valid && rsp_anchor[lane] < root_anchor[rsp_root[lane]];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || decode_start[g]) begin
+        root_known <= '0;
+      end else begin
+        for (int lane = 0; lane < GROW_LANES; lane++) begin
+          if (rsp_member[lane] && rsp_in_range[lane]) root_known[rsp_root[lane]] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < GROW_LANES; lane++) begin
+        if (rsp_member[lane] && rsp_in_range[lane]) begin
+          root_anchored[rsp_root[lane]] <= uf_rsp[g][lane].root.anchor.valid;
+          root_anchor[rsp_root[lane]]   <= rsp_anchor[lane];
+        end
+      end
+    end
+
+    assign union_equal[g]    = |equal_lane;
+    assign anchor_lowered[g] = |lowered_lane;
+
+    // -------------------------------------------------------------------------
+    // Fusion queue overflow, then the recovery scan
+    // -------------------------------------------------------------------------
+    logic overflowed;
+    logic scanning;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || decode_start[g]) begin
+        overflowed <= 1'b0;
+      end else if (event_push_valid[g] && !event_push_ready[g] && grow_state[g] != GrowStateScan) begin
+        overflowed <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) scanning <= 1'b0;
+      else scanning <= grow_state[g] == GrowStateScan;
+    end
+
+    assign overflow_scan[g] = overflowed && grow_state[g] == GrowStateScan && !scanning;
+  end
+
+  // ===========================================================================
+  // Window formation rules
+  // ===========================================================================
+  cover_window_normal :
+  cover property (|window_normal);
+
+  cover_window_final_closure :
+  cover property (|window_final);
+
+  cover_window_dropped_final_closure :
+  cover property (|window_final_dropped);
+
+  cover_window_epoch_closure :
+  cover property (|window_epoch);
+
+  // ===========================================================================
+  // Status byte of a record
+  // ===========================================================================
+  cover_status_gap :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_GAP]);
+
+  cover_status_discard :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_DISCARD]);
+
+  cover_status_hole :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_HOLE]);
+
+  cover_status_span :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_SPAN]);
+
+  cover_status_transition :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_TRANSITION]);
+
+  cover_status_closure :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_CLOSURE]);
+
+  cover_status_final :
+  cover property (header_beat && m_axis_tdata[HEADER_STATUS_LSB+STATUS_FINAL]);
+
+  // ===========================================================================
+  // Rejection reasons
+  // ===========================================================================
+  cover_reject_distance :
+  cover property (reject && reject_reason == REJECT_DISTANCE);
+
+  cover_reject_window :
+  cover property (reject && reject_reason == REJECT_WINDOW);
+
+  cover_reject_mask :
+  cover property (reject && reject_reason == REJECT_MASK);
+
+  cover_reject_cut :
+  cover property (reject && reject_reason == REJECT_CUT);
+
+  cover_reject_pending :
+  cover property (reject && reject_reason == REJECT_PENDING);
+
+  cover_reject_late :
+  cover property (reject && reject_reason == REJECT_LATE);
+
+  cover_reject_busy :
+  cover property (reject && reject_reason == REJECT_BUSY);
+
+  // ===========================================================================
+  // Sequence and pool
+  // ===========================================================================
+  cover_gap_largest :
+  cover property (desc_fire && desc.flags[STATUS_GAP] && last_round_valid &&
+                  round_step == ROUND_W'(GAP_LIMIT + 1));
+
+  cover_jump_confirmed :
+  cover property (desc_fire && desc.flags[STATUS_GAP] && last_round_valid &&
+                  round_step > ROUND_W'(GAP_LIMIT + 1) && !round_step[ROUND_W-1]);
+
+  cover_overrun_recovery :
+  cover property (desc_fire && !desc.hole && last_desc_hole);
+
+  // ===========================================================================
+  // Arming and activation
+  // ===========================================================================
+  cover_disarm_during_claim :
+  cover property (ctrl_write && pwdata[CTRL_DISARM] && !pwdata[CTRL_ARM] && claim);
+
+  cover_locked_bank_write :
+  cover property (apb_write && paddr == SHADOW_BASE && pslverr);
+
+  cover_activation_output_stalled :
+  cover property (activate && |decode_busy && m_axis_tvalid && !m_axis_tready);
+
+  cover_activation_distance_change :
+  cover property (activate && bank_distance[pending_bank] != bank_distance[active_bank]);
+
+  // ===========================================================================
+  // Reset and errors
+  // ===========================================================================
+  cover_reset_inside_packet :
+  cover property (disable iff (1'b0) !rst_n && packet_open);
+
+  cover_reset_inside_record :
+  cover property (disable iff (1'b0) !rst_n && record_open);
+
+  cover_clear_meets_event :
+  cover property (apb_write && paddr == REG_ERR_STATUS && pstrb[0] &&
+                  |(pwdata[ERR_BITS-1:0] & error_events));
+
+  // ===========================================================================
+  // Growth, union-find and peeling
+  // ===========================================================================
+  cover_fusion_overflow_scan :
+  cover property (|overflow_scan);
+
+  cover_union_equal_sizes :
+  cover property (|union_equal);
+
+  cover_anchor_lowered :
+  cover property (|anchor_lowered);
+
+  cover_carry_normal_window :
+  cover property (|carry_normal);
+
+  cover_carry_epoch_closure :
+  cover property (|carry_epoch);
+
+  // ===========================================================================
+  // Frames and output
+  // ===========================================================================
+  cover_toggle_same_word :
+  cover property (|toggle_same_word);
+
+  cover_output_stall_long :
+  cover property (stall_cycles == StallCountW'(OutputStallCycles + 1));
+
+endmodule
+
+bind cq_top cq_cover_points u_cover_points (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .pstrb           (pstrb),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .s_axis_tlast    (s_axis_tlast),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tlast    (m_axis_tlast),
+    .claim           (arm_if.claim),
+    .activate        (arm_if.activate),
+    .pending_bank    (arm_if.pending_bank),
+    .active_bank     (bank_if.active_bank),
+    .bank_distance   ({bank_if.bank[1].distance, bank_if.bank[0].distance}),
+    .reject          (status_if.reject),
+    .reject_reason   (status_if.reject_reason),
+    .error_events    ({
+      status_if.activation,
+      status_if.backpressure,
+      status_if.reject,
+      status_if.malformed,
+      status_if.discard,
+      status_if.gap,
+      status_if.dropped
+    }),
+    .desc_valid      (desc_if.valid),
+    .desc_ready      (desc_if.ready),
+    .desc            (desc_if.desc),
+    .grow_valid      ({grow_defect_if[1].valid, grow_defect_if[0].valid}),
+    .grow_ready      ({grow_defect_if[1].ready, grow_defect_if[0].ready}),
+    .grow_geometry   ({grow_defect_if[1].geometry, grow_defect_if[0].geometry}),
+    .peel_valid      ({peel_defect_if[1].valid, peel_defect_if[0].valid}),
+    .peel_geometry   ({peel_defect_if[1].geometry, peel_defect_if[0].geometry}),
+    .peel_done       ({peel_defect_if[1].done, peel_defect_if[0].done}),
+    .carry_valid     ({carry_if[1].valid, carry_if[0].valid}),
+    .carry_ready     ({carry_if[1].ready, carry_if[0].ready}),
+    .toggle_valid    ({correction_if[1].valid, correction_if[0].valid}),
+    .toggle_ready    ({correction_if[1].ready, correction_if[0].ready}),
+    .toggle_layer    ({correction_if[1].layer, correction_if[0].layer}),
+    .toggle_row      ({correction_if[1].qubit_row, correction_if[0].qubit_row}),
+    .toggle_col      ({correction_if[1].qubit_col, correction_if[0].qubit_col}),
+    .decode_start    ({uf_if[1].decode_start, uf_if[0].decode_start}),
+    .uf_rsp_valid    ({uf_if[1].lane_rsp_valid, uf_if[0].lane_rsp_valid}),
+    .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
+    .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+);
