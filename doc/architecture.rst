@@ -128,7 +128,31 @@ For each decode, ``cq_window`` sends each graph's defects twice through
 to ``cq_peel``. Defects come in ascending address, one per beat, with the
 window geometry (``cq_geometry_t``) on every beat and ``last`` on the final
 one. A graph without defects gets one beat with ``empty`` and ``last``
-set. Normal windows are sent with ``TOP_OPEN_DISCARD``. The engine unit pulses ``done`` once when it has finished with the
+set. The geometry of each kind of window is listed below.
+
+.. list-table:: Window geometry by formation rule
+   :header-rows: 1
+
+   * - Window
+     - ``closure``
+     - ``top``
+     - ``commit_layers``
+   * - normal
+     - 0
+     - ``TOP_OPEN_DISCARD``
+     - ``w``
+   * - closure at a stored final-readout round
+     - 1
+     - ``TOP_CLOSED``
+     - all layers
+   * - closure at a dropped final-readout round
+     - 1
+     - ``TOP_OPEN_DISCARD``
+     - all layers
+   * - epoch closure
+     - 1
+     - ``TOP_OPEN_CARRY``
+     - all layers The engine unit pulses ``done`` once when it has finished with the
 decode, after every request it made has completed. The next decode of a
 graph starts only after its peel is done, because peeling reads the
 support table and the root table of the decode it peels. Vertex layers are

@@ -680,7 +680,8 @@ The status byte flags the conditions below.
 ----------------------
 
 Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
-an event and a clearing write meet in one cycle, the bit stays set. An
+the setting of a bit by an event and a clearing write of it fall in the same
+cycle inside the block, the bit stays set. An
 event shows in ``ERR_STATUS``, the counters and ``BACKLOG`` at most four
 cycles after the transfer that causes it. Latency and backlog are reported,
 never used to decide anything. ``irq``
