@@ -31,8 +31,19 @@ elab:
 test:
 	$(MAKE) -C dv test
 
+.PHONY: throughput latency accuracy reconfig
+throughput latency accuracy reconfig:
+	$(MAKE) -C dv $@
+
+.PHONY: formal
+formal:
+	$(MAKE) -C formal
+
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn synth
 
 clean:
 	rm -rf $(BUILD)
+
+coverage:
+	$(MAKE) -C dv/coverage

@@ -144,3 +144,90 @@ FORCE:
 
 clean:
 	rm -rf $(BUILD_D5) $(BUILD_D17)
+
+# -----------------------------------------------------------------------------
+# Measurements
+# -----------------------------------------------------------------------------
+# Builds of their own, with the measurement runs in their test list, so that
+# the regression never picks them up. Run lengths can be changed through the
+# CQ_*_ROUNDS variables read by dv/tb/measure.cpp.
+BUILD_MEAS     := $(ROOT)/build/tb_meas
+MEAS_LOGS      := $(BUILD_MEAS)/logs
+MEAS_MODEL_LIB := $(BUILD_MEAS)/model/libcqmodel.a
+MEAS_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+
+.PHONY: throughput latency accuracy reconfig build-meas build-meas-d5 build-meas-d17 meas-model-lib
+
+build-meas: build-meas-d5 build-meas-d17
+
+build-meas-d5: $(BUILD_MEAS)/d5/Vcq_top
+
+build-meas-d17: $(BUILD_MEAS)/d17/Vcq_top
+
+meas-model-lib: FORCE
+	$(MAKE) -C model lib BUILD=$(BUILD_MEAS)/model
+
+$(MEAS_MODEL_LIB): meas-model-lib
+
+define meas_build
+$(1)/Vcq_top__ALL.a: $(RTL_FILES)
+	mkdir -p $(1)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+
+$(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MEAS_MODEL_LIB)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=$(2) -DTB_MEASURE" $(TB_OBJECTS)
+	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MEAS_MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+endef
+
+$(eval $(call meas_build,$(BUILD_MEAS)/d5,5))
+$(eval $(call meas_build,$(BUILD_MEAS)/d17,17))
+
+# measure(build, run): output shown as it comes and kept in the log, exit
+# status that of the run
+define measure
+@mkdir -p $(MEAS_LOGS)
+@{ $(BUILD_MEAS)/$(1)/Vcq_top +test=$(2) $(MEAS_RUN_FLAGS) 2>&1; echo $$? > $(MEAS_LOGS)/$(2).status; } \
+  | tee $(MEAS_LOGS)/$(2).log
+@exit $$(cat $(MEAS_LOGS)/$(2).status)
+endef
+
+throughput: build-meas-d17
+	$(call measure,d17,throughput_d17)
+
+# Two halves side by side, so that 10,000 windows fit in about 20 minutes;
+# the figure is taken over the samples of both
+latency: build-meas-d17
+	@mkdir -p $(MEAS_LOGS)
+	@rm -f $(MEAS_LOGS)/latency_d17_part*.samples
+	@echo "latency_d17_part1 and latency_d17_part2 side by side, logs in $(MEAS_LOGS)"
+	@status=0; \
+	for part in 1 2; do \
+	  CQ_LATENCY_SAMPLES=$(MEAS_LOGS)/latency_d17_part$$part.samples \
+	    $(BUILD_MEAS)/d17/Vcq_top +test=latency_d17_part$$part $(MEAS_RUN_FLAGS) \
+	    > $(MEAS_LOGS)/latency_d17_part$$part.log 2>&1 & \
+	  eval pid$$part=$$!; \
+	done; \
+	wait $$pid1 || status=1; \
+	wait $$pid2 || status=1; \
+	cat $(MEAS_LOGS)/latency_d17_part1.log $(MEAS_LOGS)/latency_d17_part2.log; \
+	if [ $$status -ne 0 ]; then exit 1; fi; \
+	sort -n $(MEAS_LOGS)/latency_d17_part1.samples $(MEAS_LOGS)/latency_d17_part2.samples | awk ' \
+	  { value[NR] = $$1; sum += $$1 } \
+	  END { \
+	    if (NR == 0) exit 1; \
+	    rank = int(0.999 * NR); if (rank < 0.999 * NR) rank++; \
+	    met = value[rank] <= 600 && NR >= 10000; \
+	    printf "latency over both halves: mean %.1f, max %d cycles\n", sum / NR, value[NR]; \
+	    printf "latency 99.9th percentile: %d cycles over %d windows (target 600 cycles over at least 10000 windows)%s\n", \
+	      value[rank], NR, met ? "" : ", MISSED" }'
+
+accuracy: build-meas-d17
+	$(call measure,d17,accuracy_model)
+	$(call measure,d17,accuracy_d9)
+	$(call measure,d17,accuracy_d13)
+
+reconfig: build-meas-d5
+	$(call measure,d5,window_sweep_d5)
+	$(call measure,d5,reconfig_d5)

@@ -5,11 +5,15 @@
 #include "tests.h"
 
 #include <cstdio>
+#include <functional>
 #include <map>
+#include <memory>
 #include <string>
+#include <vector>
 
 #include "cq_regs.h"
 #include "harness.h"
+#include "measure.h"
 
 namespace tb {
 namespace {
@@ -787,6 +791,426 @@ void backpressure_pool_d5(Harness& h) {
     h.fail("the pool never overran into a stored round, so the backlog case was not reached");
 }
 
+// -----------------------------------------------------------------------------
+// Activation, masks and overrun
+// -----------------------------------------------------------------------------
+// Random weight classes, so a record decoded under the wrong bank differs
+void random_classes(Harness& h, cqm::Bank& bank) {
+  for (int graph = 0; graph < 2; graph++) {
+    for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
+    for (int pos = 0; pos < h.patch.stab_max(); pos++) bank.time_class[graph][pos] = h.random.below(4);
+  }
+}
+
+// Every position present at a distance, as a packet bit mask
+std::vector<uint64_t> all_present(Harness& h, int distance) {
+  std::vector<uint64_t> mask(h.patch.packet_beats(), 0);
+  for (int graph = 0; graph < 2; graph++) {
+    for (int pos = 0; pos < h.patch.stab_max(); pos++) {
+      if (h.patch.present(graph, distance, pos))
+        mask[graph * h.patch.stab_beats() + pos / 64] |= uint64_t{1} << (pos % 64);
+    }
+  }
+  return mask;
+}
+
+// Noisy round with some measured bits inverted on top of the truth
+void send_offset(Harness& h, Noise& noise, uint32_t round, bool final, const std::vector<uint64_t>& offset) {
+  NoisyRound noisy = noise.next(final);
+  for (size_t beat = 0; beat < noisy.beats.size() && beat < offset.size(); beat++) noisy.beats[beat] ^= offset[beat];
+  if (final) h.judge.expect_final(round, noisy.truth, h.cuts, h.check_syndrome);
+  h.send(h.make_packet(round, noisy.beats, final));
+}
+
+// TREADY is held low around each activation, so the activation round arrives
+// while earlier windows still wait to be decoded. At the first switch the old
+// epoch holds exactly 2w slices (a normal window, then a closure of the other
+// w), at the second 2w - 1 (one closure).
+void activation_stalled_d5(Harness& h) {
+  power_up(h);
+  Noise noise(h.patch, 27);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+  const int window = 5;
+  const uint32_t first = 2000;
+  const uint32_t first_switch = first + 4 * window + 2 * window;
+  const uint32_t second_switch = first_switch + 5 * window + 2 * window - 1;
+  uint32_t round = first;
+
+  // hold from the first beat of one round to the first beat of another
+  uint32_t hold_from = first_switch - 14;
+  uint32_t hold_to = first_switch + 10;
+  size_t backlog[2] = {0, 0};
+  h.on_packet_start = [&](const Packet& packet) {
+    if (packet.round == hold_from) h.sink.set_hold(true);
+    if (packet.round == hold_to) h.sink.set_hold(false);
+    if (packet.round == first_switch) backlog[0] = h.model.outstanding();
+    if (packet.round == second_switch) backlog[1] = h.model.outstanding();
+  };
+
+  // epoch 0 runs on the reset bank, d = w = 5
+  cqm::Bank next = h.default_bank(5, window);
+  random_classes(h, next);
+  arm(h, next, first_switch);
+  send_rounds(h, noise, round, static_cast<int>(first_switch - first) + 20);
+
+  wait_shadow_free(h, 60000);
+  if (h.model.epoch() != 1) h.fail("first activation did not take place");
+  cqm::Bank last = h.default_bank(5, 4);
+  random_classes(h, last);
+  hold_from = second_switch - 12;
+  hold_to = second_switch + 8;
+  arm(h, last, second_switch);
+  send_rounds(h, noise, round, static_cast<int>(second_switch - round) + 30);
+  for (int segment = 0; segment < 4; segment++) send_segment(h, noise, round, 20);
+  finish(h, 300000);
+  h.on_packet_start = nullptr;
+
+  if (h.model.epoch() != 2) h.fail("second activation did not take place");
+  for (int which = 0; which < 2; which++) {
+    h.note("switch " + std::to_string(which + 1) + ": " + std::to_string(backlog[which]) +
+           " rounds awaiting records at the activation round");
+    if (backlog[which] < static_cast<size_t>(2 * window))
+      h.fail("egress was not backed up at activation " + std::to_string(which + 1) + ", case not reached");
+  }
+}
+
+// One epoch whose bank masks some Z references at activation and some X
+// references at preparation. The masked bits carry a fixed offset for as long
+// as the mask covers them, so a wrong mask choice gives false defects, and a
+// data error in the first round after each readout must be corrected.
+void prep_mask_d5(Harness& h) {
+  power_up(h);
+  Noise noise(h.patch, 28);
+  const int distance = 5;
+  const int stab_beats = h.patch.stab_beats();
+
+  // Z plaquettes of qubit (2, 2) lose their reference at activation
+  std::vector<int> act_masked;
+  std::vector<Qubit> act_qubits;
+  for (int pos = 0; pos < h.patch.stab_max(); pos++) {
+    if (!h.patch.present(GRAPH_Z, distance, pos)) continue;
+    bool touches = false;
+    for (const Qubit& qubit : h.patch.qubits(GRAPH_Z, distance, pos)) touches |= qubit.row == 2 && qubit.col == 2;
+    if (!touches) continue;
+    act_masked.push_back(pos);
+    for (const Qubit& qubit : h.patch.qubits(GRAPH_Z, distance, pos)) act_qubits.push_back(qubit);
+  }
+
+  // X plaquettes of row 0 lose theirs at preparation
+  std::vector<int> prep_masked;
+  for (int k = 0; k < (distance - 1) / 2; k++) prep_masked.push_back(h.patch.position(GRAPH_X, 0, k));
+
+  cqm::Bank bank = h.default_bank(distance, distance);
+  for (int pos : act_masked) bank.valid_act[GRAPH_Z][pos] = false;
+  for (int pos : prep_masked) bank.valid_prep[GRAPH_X][pos] = false;
+
+  auto offset_on = [&](int graph, const std::vector<int>& positions) {
+    std::vector<uint64_t> offset(h.patch.packet_beats(), 0);
+    bool any = false;
+    while (!any) {
+      for (int pos : positions) {
+        if (!h.random.chance(0.5)) continue;
+        offset[graph * stab_beats + pos / 64] |= uint64_t{1} << (pos % 64);
+        any = true;
+      }
+    }
+    return offset;
+  };
+  // patch with an offset on the masked bits; place() runs before round at
+  auto send_patch = [&](uint32_t& round, int length, const std::vector<uint64_t>& offset, int at,
+                        const std::function<void()>& place) {
+    for (int i = 0; i < length; i++) {
+      if (i == at) place();
+      send_offset(h, noise, round, i == length - 1, offset);
+      round++;
+    }
+  };
+
+  uint32_t round = 600;
+  int segments = 0;
+  send_segment(h, noise, round, 15);
+  segments++;
+  send_rounds(h, noise, round, 6);
+
+  // activation in mid-patch, with the Z offset until the next readout; an
+  // error in the activation round itself would be hidden by the mask
+  arm(h, bank, round);
+  send_patch(round, 14, offset_on(GRAPH_Z, act_masked), 4, [&] { noise.force_data_flip(1, 3, true, false); });
+  segments++;
+
+  // preparations in the same epoch, with the X offset until the next readout
+  for (int patch = 0; patch < 8; patch++) {
+    send_patch(round, h.random.range(8, 16), offset_on(GRAPH_X, prep_masked), 0, [&] {
+      if (patch % 2 == 0) {
+        const Qubit qubit = act_qubits[h.random.below(static_cast<uint32_t>(act_qubits.size()))];
+        noise.force_data_flip(qubit.row, qubit.col, true, false);
+      } else {
+        noise.force_data_flip(h.random.range(2, distance - 1), h.random.range(0, distance - 1), false, true);
+      }
+    });
+    segments++;
+  }
+
+  // activation straight after a readout takes the preparation mask
+  wait_shadow_free(h, 60000);
+  if (h.model.epoch() != 1) h.fail("activation did not take place");
+  cqm::Bank again = bank;
+  again.window = 3;
+  arm(h, again, round);
+  send_patch(round, 12, offset_on(GRAPH_X, prep_masked), 0,
+             [&] { noise.force_data_flip(act_qubits.front().row, act_qubits.front().col, true, false); });
+  segments++;
+  send_segment(h, noise, round, 10);
+  segments++;
+
+  finish(h, 300000);
+  if (h.model.epoch() != 2) h.fail("second activation did not take place");
+  if (h.judge.failures(0) + h.judge.failures(1) != 0) h.fail("a placed error was not corrected");
+  if (h.judge.finals() != segments || h.judge.unjudged() != 0) h.fail("not every final readout was judged");
+}
+
+// Every detector fires for several rounds while TREADY is held low, so the
+// pool overruns with a final readout among the dropped rounds, and the
+// stream must come back to clean decoding once the output moves again
+void burst_overrun_d5(Harness& h) {
+  power_up(h);
+  allow_drops(h);
+  Noise noise(h.patch, 29);
+  noise.set_rates(0.005, 0.005);
+  noise.set_junk(true);
+  const int distance = 5;
+  const int burst = 6;
+  const int held_rounds = 170;
+  const int dropped_final = 110;
+
+  bool final_dropped = false;
+  uint32_t holes_after_recovery = 0;
+  bool recovered = false;
+  const auto forward = h.sink.on_record;
+  h.sink.on_record = [&](const SinkRecord& record) {
+    const uint8_t status = static_cast<uint8_t>(record.beats[0] >> CQ_RECORD_STATUS_SHIFT);
+    if ((status & CQ_STATUS_FINAL) && (status & CQ_STATUS_HOLE)) final_dropped = true;
+    if (recovered && (status & CQ_STATUS_HOLE)) holes_after_recovery++;
+    forward(record);
+  };
+
+  uint32_t round = 10;
+  arm(h, h.default_bank(distance, 3), round);
+  send_segment(h, noise, round, 30);
+
+  // burst inside a patch whose final readout falls while the pool is full
+  const std::vector<uint64_t> every = all_present(h, distance);
+  const std::vector<uint64_t> none(h.patch.packet_beats(), 0);
+  const uint32_t burst_start = round + 8;
+  h.on_packet_start = [&](const Packet& packet) {
+    if (packet.round == burst_start) h.sink.set_hold(true);
+    if (packet.round == burst_start + held_rounds) h.sink.set_hold(false);
+  };
+  const uint32_t patch_end = burst_start + dropped_final;
+  while (round <= patch_end) {
+    const int index = static_cast<int>(round - burst_start);
+    const bool in_burst = index >= 0 && index < burst;
+    noise.set_rates(in_burst ? 0.0 : 0.005, in_burst ? 0.0 : 0.005);
+    send_offset(h, noise, round, round == patch_end, in_burst && index % 2 == 0 ? every : none);
+    round++;
+  }
+  while (round < burst_start + held_rounds + 40) send_segment(h, noise, round, 25);
+
+  // wait for the backlog to clear, then clean segments
+  h.run_until([&h] { return h.source.idle() && h.scoreboard.drained() && !h.sink.receiving(); }, 400000,
+              "backlog cleared after the burst");
+  h.on_packet_start = nullptr;
+  const uint32_t err_status = h.read(CQ_REG_ERR_STATUS);
+  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  recovered = true;
+  for (int segment = 0; segment < 3; segment++) send_segment(h, noise, round, 25);
+  finish(h, 300000);
+
+  h.note("records with HOLE " + std::to_string(h.scoreboard.holes()) + ", CNT_DROPPED " + std::to_string(dropped));
+  if (h.scoreboard.holes() == 0) h.fail("the pool never overran");
+  if (!final_dropped) h.fail("no final readout was dropped, case not reached");
+  if (!(err_status & CQ_ERR_OVERRUN)) h.fail("OVERRUN not set after dropped rounds");
+  if (dropped != h.scoreboard.holes()) h.fail("CNT_DROPPED differs from the records with HOLE");
+  if (holes_after_recovery != 0) h.fail(std::to_string(holes_after_recovery) + " rounds dropped after recovery");
+}
+
+// DISARM lands while the activation round holds its claim and the packet
+// waits between beats. The packet is then accepted (the bank activates and
+// the disarm is dropped) or turns out too long (discarded, and the disarm
+// completes).
+void disarm_claim_d5(Harness& h) {
+  power_up(h);
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 30);
+  noise.set_rates(0.01, 0.01);
+  uint32_t round = 3000;
+  const int beats = h.patch.packet_beats();
+
+  std::vector<std::shared_ptr<ApbTransfer>> disarm;
+  std::vector<std::shared_ptr<ApbTransfer>> status_reads;
+  uint32_t claiming = 0;
+  h.on_packet_start = [&](const Packet& packet) {
+    if (packet.round != claiming || !disarm.empty()) return;
+    disarm.push_back(h.queue_write(CQ_REG_CTRL, CQ_CTRL_DISARM, 0xF, h.cycle() + 4));
+    for (int after : {12, 150, 380}) status_reads.push_back(h.queue_read(CQ_REG_ARM_STATUS, h.cycle() + after));
+  };
+
+  auto check_held = [&](const char* which) {
+    h.run_until([&] { return status_reads.size() == 3; }, 20000, "first beat of the claiming round");
+    for (const auto& read : status_reads) {
+      h.wait_transfer(read);
+      const uint32_t state = (read->rdata & CQ_ARM_STATUS_STATE_MASK) >> CQ_ARM_STATUS_STATE_SHIFT;
+      if (state != CQ_ARM_PENDING || !(read->rdata & CQ_ARM_STATUS_DISARM_HELD) || !(read->rdata & CQ_ARM_STATUS_CLAIM))
+        h.fail(std::string(which) + ": ARM_STATUS " + std::to_string(read->rdata) +
+               " while the disarm is held, expected PENDING with DISARM_HELD and the claim");
+    }
+    if (disarm.empty() || disarm.front()->pslverr) h.fail(std::string(which) + ": DISARM not written or refused");
+  };
+
+  // activation round cut to length, waiting 600 cycles after its first beat
+  auto stalled_packet = [&](int length) {
+    Packet packet = noisy_packet(h, noise, round, false);
+    packet.beats.resize(static_cast<size_t>(length), 0x00FF00FF00FF00FFULL);
+    packet.gaps.assign(packet.beats.size(), 0);
+    packet.gaps[1] = 600;
+    h.send(packet);
+  };
+
+  send_segment(h, noise, round, 20);
+  send_rounds(h, noise, round, 5);
+
+  // case A: accepted
+  h.sink.set_hold(true);
+  cqm::Bank first = h.default_bank(5, 3);
+  random_classes(h, first);
+  claiming = round + 3;
+  arm(h, first, claiming);
+  send_rounds(h, noise, round, 3);
+  stalled_packet(beats);
+  round++;
+  send_rounds(h, noise, round, 3);
+  check_held("accepted claim");
+  h.run_until([&h] { return h.source.idle(); }, 5000, "rounds after the claim");
+  const uint32_t after_accept = h.read(CQ_REG_ARM_STATUS);
+  if ((after_accept & (CQ_ARM_STATUS_STATE_MASK | CQ_ARM_STATUS_DISARM_HELD | CQ_ARM_STATUS_CLAIM)) != 0)
+    h.fail("ARM_STATUS " + std::to_string(after_accept) + " after the claiming packet was accepted");
+  if ((h.read(CQ_REG_EPOCH) & CQ_EPOCH_NUMBER_MASK) != 1) h.fail("claiming packet did not activate the bank");
+  if (!h.write(CQ_SHADOW_BASE + CQ_BANK_GEOMETRY, 0x0303)) h.fail("old bank writable while its records wait");
+  h.sink.set_hold(false);
+  send_segment(h, noise, round, 15);
+  wait_shadow_free(h, 60000);
+
+  // case B: the claiming packet turns out too long
+  disarm.clear();
+  status_reads.clear();
+  h.sink.set_stall(0.3);
+  cqm::Bank second = h.default_bank(5, 5);
+  random_classes(h, second);
+  claiming = round + 2;
+  arm(h, second, claiming);
+  send_rounds(h, noise, round, 2);
+  stalled_packet(beats + 1);
+  send_rounds(h, noise, round, 4);
+  check_held("discarded claim");
+  h.run_until([&h] { return h.source.idle(); }, 5000, "rounds after the claim");
+  const uint32_t after_discard = h.read(CQ_REG_ARM_STATUS);
+  if ((after_discard & (CQ_ARM_STATUS_STATE_MASK | CQ_ARM_STATUS_DISARM_HELD | CQ_ARM_STATUS_CLAIM)) != 0)
+    h.fail("ARM_STATUS " + std::to_string(after_discard) + " after the claiming packet was discarded");
+  if ((h.read(CQ_REG_EPOCH) & CQ_EPOCH_NUMBER_MASK) != 1) h.fail("discarded packet switched the epoch");
+  h.on_packet_start = nullptr;
+
+  // the disarmed bank is free again
+  cqm::Bank small = h.default_bank(3, 2);
+  mask_activation(h, small, 5);
+  if (h.write_bank(small) != 0) h.fail("rewrite of the disarmed bank met PSLVERR");
+  if (h.read(CQ_SHADOW_BASE + CQ_BANK_GEOMETRY) != 0x0203u) h.fail("disarmed bank did not take the rewrite");
+  if (h.write(CQ_REG_ACT_ROUND, round + 3)) h.fail("ACT_ROUND write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  send_rounds(h, noise, round, 3);
+  noise.set_distance(3);
+  h.cuts = default_cuts(h.patch, 3);
+  h.check_syndrome = false;
+  send_segment(h, noise, round, 15);
+  h.check_syndrome = true;
+  send_segment(h, noise, round, 15);
+  finish(h, 300000);
+  if (h.model.epoch() != 2) h.fail("rewritten bank did not activate");
+}
+
+// -----------------------------------------------------------------------------
+// Reconfiguration at full size
+// -----------------------------------------------------------------------------
+// Rounds at the old distance up to the switch, the last of them with
+// measurement errors, then a patch at the new distance. No random error falls
+// within three rounds of the switch, because a data error next to a masked
+// reference there goes unseen and would fail the ground-truth check.
+void switch_distance(Harness& h, Noise& noise, uint32_t& round, int from, int to, int window,
+                     const std::vector<int> (&flips)[2], double rate) {
+  wait_shadow_free(h, 100000);
+  cqm::Bank bank = h.default_bank(to, window);
+  mask_activation(h, bank, from);
+  const uint32_t switch_round = round + 3;
+  arm(h, bank, switch_round);
+  noise.set_rates(0.0, 0.0);
+  send_rounds(h, noise, round, 2);
+  noise.force_measurement_flips(GRAPH_X, flips[GRAPH_X]);
+  noise.force_measurement_flips(GRAPH_Z, flips[GRAPH_Z]);
+  send_rounds(h, noise, round, 1);
+
+  noise.set_distance(to);
+  h.cuts = default_cuts(h.patch, to);
+  send_rounds(h, noise, round, 3);
+  noise.set_rates(rate, rate);
+  send_segment(h, noise, round, 3 * to);
+}
+
+// 5 to 7 and back to 5. The measurement errors of the last old round sit on
+// plaquettes that keep their reference and on plaquettes that change or
+// vanish, each two edges from a spatial boundary and three from the others,
+// so every one of them must leave through the open top of the closure and
+// never reach a frame.
+void reconfig_distance_d17(Harness& h) {
+  power_up(h);
+  h.wait(2 * 2 * h.patch.max_distance() * h.patch.stab_max());   // memories initialized
+  h.set_next_slot(h.cycle());
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 31);
+  const double rate = 0.002;
+  noise.set_rates(rate, rate);
+  noise.set_junk(true);
+  noise.set_distance(5);
+  h.cuts = default_cuts(h.patch, 5);
+  uint32_t round = 40000;
+
+  arm(h, h.default_bank(5, 4), round);
+  send_segment(h, noise, round, 20);
+  send_segment(h, noise, round, 20);
+  send_rounds(h, noise, round, 12);
+
+  // X (1, 1) and Z (2, 0) keep their reference, X (5, 1) and Z (2, 2) change
+  const std::vector<int> grow_flips[2] = {
+      {h.patch.position(GRAPH_X, 1, 1), h.patch.position(GRAPH_X, 5, 1)},
+      {h.patch.position(GRAPH_Z, 2, 0), h.patch.position(GRAPH_Z, 2, 2)}};
+  switch_distance(h, noise, round, 5, 7, 7, grow_flips, rate);
+  send_segment(h, noise, round, 25);
+  send_rounds(h, noise, round, 9);
+
+  // X (2, 0) and Z (3, 1) keep their reference, X (5, 1) changes, and
+  // X (1, 2), Z (5, 3) and Z (2, 3) vanish
+  const std::vector<int> shrink_flips[2] = {
+      {h.patch.position(GRAPH_X, 2, 0), h.patch.position(GRAPH_X, 5, 1), h.patch.position(GRAPH_X, 1, 2)},
+      {h.patch.position(GRAPH_Z, 3, 1), h.patch.position(GRAPH_Z, 5, 3), h.patch.position(GRAPH_Z, 2, 3)}};
+  switch_distance(h, noise, round, 7, 5, 3, shrink_flips, rate);
+  send_segment(h, noise, round, 20);
+  send_segment(h, noise, round, 20);
+  finish(h, 300000);
+
+  if (h.model.epoch() != 3) h.fail("expected three activations");
+  if (h.judge.failures(0) + h.judge.failures(1) != 0) h.fail("logical failure across a change of distance");
+  if (h.judge.unjudged() != 0) h.fail("not every final readout was judged");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_list() {
@@ -809,8 +1233,22 @@ const std::vector<TestCase>& test_list() {
       {"arm_race_d5",              5,  114, 600000,  arm_race_d5},
       {"noisy_d17",                17, 117, 300000,  noisy_d17},
       {"backlog_d17",              17, 118, 300000,  backlog_d17},
+      {"activation_stalled_d5",    5,  119, 400000,  activation_stalled_d5},
+      {"prep_mask_d5",             5,  120, 300000,  prep_mask_d5},
+      {"burst_overrun_d5",         5,  121, 900000,  burst_overrun_d5},
+      {"disarm_claim_d5",          5,  122, 300000,  disarm_claim_d5},
+      {"reconfig_distance_d17",    17, 123, 400000,  reconfig_distance_d17},
   };
+#ifdef TB_MEASURE
+  static const std::vector<TestCase> with_measurements = [] {
+    std::vector<TestCase> all = tests;
+    all.insert(all.end(), measurement_list().begin(), measurement_list().end());
+    return all;
+  }();
+  return with_measurements;
+#else
   return tests;
+#endif
 }
 
 }  // namespace tb

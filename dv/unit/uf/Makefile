@@ -22,7 +22,7 @@ FLAGS := --cc --exe --build -j 2 --assert \
          -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
          +define+CQ_MAX_DISTANCE=17 \
          -y $(ROOT)/rtl/units -y $(ROOT)/rtl/common \
-         --top-module uf_wrap -O3 \
+         --top-module uf_wrap -O3 --output-split-cfuncs 200 \
          -CFLAGS "-std=c++17 -O2" \
          --Mdir $(BUILD)
 
