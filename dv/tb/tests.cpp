@@ -1211,6 +1211,77 @@ void reconfig_distance_d17(Harness& h) {
   if (h.judge.unjudged() != 0) h.fail("not every final readout was judged");
 }
 
+// -----------------------------------------------------------------------------
+// Rejections and clears
+// -----------------------------------------------------------------------------
+// Arms rejected for a mask bit and a cut bit outside a smaller code and for a
+// shadow bank that still owes records, then clearing writes swept across the
+// cycle in which a malformed packet sets its error bit
+void reject_reasons_d5(Harness& h) {
+  power_up(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 24);
+  noise.set_rates(0.01, 0.01);
+  uint32_t round = 300;
+  send_rounds(h, noise, round, 6);
+
+  auto expect_reason = [&h](uint32_t reason, const std::string& what) {
+    h.wait(VALIDATE_WAIT);
+    const uint32_t status = h.read(CQ_REG_ARM_STATUS);
+    const uint32_t seen = (status & CQ_ARM_STATUS_REASON_MASK) >> CQ_ARM_STATUS_REASON_SHIFT;
+    if (seen != reason) h.fail(what + " gave reason " + std::to_string(seen));
+    if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_ALL)) h.fail("ERR_STATUS write met PSLVERR");
+  };
+
+  // a stabilizer and a qubit present at 5 but absent at 3
+  int absent_pos = -1;
+  for (int pos = 0; pos < h.patch.stab_max() && absent_pos < 0; pos++)
+    if (h.patch.present(0, 5, pos) && !h.patch.present(0, 3, pos)) absent_pos = pos;
+  if (absent_pos < 0) h.fail("no X position absent at distance 3");
+
+  cqm::Bank masked = h.default_bank(3, 3);
+  masked.valid_prep[0][absent_pos] = true;
+  if (h.write_bank(masked) != 0) h.fail("shadow bank write met PSLVERR");
+  if (h.write(CQ_REG_ACT_ROUND, round + 50)) h.fail("ACT_ROUND write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  expect_reason(CQ_REJECT_MASK, "preparation mask bit outside the code");
+
+  cqm::Bank cut = h.default_bank(3, 3);
+  cut.cut[0][4 * TB_MAX_DISTANCE + 4] = true;
+  if (h.write_bank(cut) != 0) h.fail("shadow bank write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  expect_reason(CQ_REJECT_CUT, "cut bit outside the code");
+
+  // activate, then arm the old bank while its records are held back
+  h.sink.set_hold(true);
+  arm(h, h.default_bank(5, 2), round + 2);
+  send_rounds(h, noise, round, 6);
+  h.run_until([&h] { return h.model.epoch() == 1; }, 20000, "activation of epoch 1");
+  h.run_until([&h] { return h.source.idle(); }, 5000, "source idle");
+  if (h.write(CQ_REG_ACT_ROUND, round + 50)) h.fail("ACT_ROUND write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  expect_reason(CQ_REJECT_BUSY, "arm of a bank that still owes records");
+  h.sink.set_hold(false);
+
+  // clearing writes swept across the setting of MALFORMED
+  const int beats = h.patch.packet_beats();
+  for (int offset = 0; offset <= 8; offset++) {
+    h.run_until([&h] { return h.source.idle() && h.apb.idle(); }, 5000, "source and APB idle");
+    Packet short_packet = h.make_packet(round, std::vector<uint64_t>(beats - 1, 0), false);
+    const uint64_t last_beat = short_packet.not_before + static_cast<uint64_t>(beats - 2);
+    h.send(short_packet);
+    auto clear = h.queue_write(CQ_REG_ERR_STATUS, CQ_ERR_MALFORMED, 0xF, last_beat + offset - 1);
+    h.wait_transfer(clear);
+    h.wait(8);
+    h.read(CQ_REG_ERR_STATUS);
+    send_rounds(h, noise, round, 1);
+  }
+
+  send_segment(h, noise, round, 12);
+  finish(h, 200000);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_list() {
@@ -1238,6 +1309,7 @@ const std::vector<TestCase>& test_list() {
       {"burst_overrun_d5",         5,  121, 900000,  burst_overrun_d5},
       {"disarm_claim_d5",          5,  122, 300000,  disarm_claim_d5},
       {"reconfig_distance_d17",    17, 123, 400000,  reconfig_distance_d17},
+      {"reject_reasons_d5",        5,  124, 300000,  reject_reasons_d5},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
