@@ -35,9 +35,12 @@ test:
 throughput latency accuracy reconfig:
 	$(MAKE) -C dv $@
 
-.PHONY: formal
+.PHONY: formal mutants coverage
 formal:
 	$(MAKE) -C formal
+
+mutants:
+	python3 dv/mutants/mutants.py run
 
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn synth
