@@ -20,7 +20,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "enabled"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "enabled", "note"]
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -128,7 +128,7 @@ def draw(args):
             "id": f"m{next_id:02d}", "unit": unit_of(path), "kind": kind,
             "file": path, "line": str(number), "old": code.strip(),
             "new": mutate(code).strip(), "test": args.default_test.get(unit_of(path), "top_d5"),
-            "enabled": "no"})
+            "enabled": "no", "note": ""})
         next_id += 1
     write_table(rows)
     print(f"{len(picked)} rows drawn, {len(rows)} in table")
@@ -161,20 +161,23 @@ def run_row(row):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["enabled"] == "yes"]
+    rows = [row for row in read_table() if row["enabled"] in ("yes", "waived")]
     if not rows:
         print("FAIL no enabled mutant rows")
         return 1
-    counts = {"KILLED": 0, "SURVIVED": 0, "NOBUILD": 0, "GONE": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
+            # A waived row is an equivalent mutant with its reason in the note
+            if outcome == "SURVIVED" and row["enabled"] == "waived":
+                outcome = "WAIVED"
             counts[outcome] += 1
             print(f"{outcome} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"'{row['old']}' -> '{row['new']}' ({row['test']})", flush=True)
     print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['NOBUILD']} did not build, {counts['GONE']} lines gone")
+          f"{counts['WAIVED']} waived, {counts['NOBUILD']} did not build, {counts['GONE']} lines gone")
     failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"]
-    print(f"{counts['KILLED']} passed, {failed} failed")
+    print(f"{counts['KILLED'] + counts['WAIVED']} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 

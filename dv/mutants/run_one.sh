@@ -11,6 +11,9 @@ test_name=$2
 dv=$copy/dv
 flags=(+verilator+rand+reset+2 +verilator+seed+7)
 
+# A mutant that the project's elaboration refuses does not build
+(cd "$copy" && slang -q -f rtl/cq_d17.f -f rtl/cq_check_files.f --top cq_top) > "$copy/slang.log" 2>&1 || exit 3
+
 case "$test_name" in
   unit_uf|unit_engine)
     unit_dir=$dv/unit/${test_name#unit_}

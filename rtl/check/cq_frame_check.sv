@@ -112,6 +112,14 @@ module cq_frame_check
   assert property (!(toggle_ready[0] && toggle_ready[1]))
   else $error("both toggle interfaces granted");
 
+  // Round robin: a toggle passed over for the other frame goes next
+  for (genvar f = 0; f < 2; f++) begin : g_fair
+    toggle_fair :
+    assert property (toggle_valid[f] && !toggle_ready[f] && toggle_ready[1-f]
+                     |=> !(toggle_valid[f] && toggle_ready[1-f]))
+    else $error("toggle interface %0d passed over twice", f);
+  end
+
   // ===========================================================================
   // Buffer RAM ports
   // ===========================================================================
