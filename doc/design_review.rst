@@ -69,7 +69,8 @@ The table below lists the faults of the first review.
      - major
      - The stall bound of the first window after a closure uses the closed
        epoch's window. Small windows are legal and flag their overruns.
-     - ``reconfig_random_d5``
+     - ``reconfig_random_d5``, and ``make reconfig`` (200 activations with
+       the stall bound checked per record, and a sweep of window sizes)
    * - 6
      - One corrupted round number (bit 20 flipped) is accepted as a gap, and
        every genuine round after it is discarded as stale. It can also
