@@ -37,7 +37,7 @@ throughput latency accuracy reconfig:
 
 .PHONY: formal mutants coverage
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal -j2
 
 mutants:
 	python3 dv/mutants/mutants.py run
