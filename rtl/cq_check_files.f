@@ -12,4 +12,6 @@ rtl/check/cq_uf_check.sv
 rtl/check/cq_window_check.sv
 rtl/check/cq_grow_check.sv
 rtl/check/cq_peel_check.sv
+rtl/check/cq_formal_props.sv
+rtl/check/cq_cover_points.sv
 rtl/check/cq_common_bind.sv

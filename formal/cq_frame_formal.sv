@@ -1,0 +1,464 @@
+// =============================================================================
+// cq_frame_formal.sv  Formal harness of cq_frame, record header order
+// =============================================================================
+
+module cq_frame_formal
+  import cq_pkg::*;
+#(
+    parameter int GROUP_MAX = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            commit_valid,
+    input cq_round_t                       commit_round,
+    input logic                            commit_last,
+    input logic [GRAPHS-1:0]               toggle_valid,
+    input logic [GRAPHS-1:0][LAYER_W-1:0]  toggle_layer,
+    input logic [GRAPHS-1:0][ROW_W-1:0]    toggle_row,
+    input logic [GRAPHS-1:0][COL_W-1:0]    toggle_col,
+    input logic [GRAPHS-1:0][LAYER_W-1:0]  final_layers,
+    input logic [GRAPHS-1:0]               done,
+    input cq_bank_t [1:0]                  bank,
+    input logic                            head_ready,
+    input logic                            beat_ready,
+    input logic                            watch
+);
+
+  localparam int CountW = 5;
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+
+  cq_bank_if       bank_if ();
+  cq_commit_if     commit_if ();
+  cq_correction_if xframe_if ();
+  cq_correction_if zframe_if ();
+  cq_record_if     record_if ();
+
+  logic watch_fire;
+
+  assign bank_if.bank         = bank;
+  assign bank_if.active_bank  = 1'b0;
+  assign bank_if.epoch        = '0;
+  assign record_if.head_ready = head_ready;
+  assign record_if.beat_ready = beat_ready;
+
+  // Only the watched round carries a tag
+  always_comb begin
+    commit_if.round                         = commit_round;
+    commit_if.round.round[HEADER_ROUND_LSB] = watch_fire;
+  end
+
+  assign commit_if.valid = commit_valid;
+  assign commit_if.last  = commit_last;
+
+  cq_frame u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bank_if  (bank_if.user),
+      .commit_if(commit_if.frame),
+      .xframe_if(xframe_if.frame),
+      .zframe_if(zframe_if.frame),
+      .record_if(record_if.frame)
+  );
+
+  // ===========================================================================
+  // Commit contract
+  // ===========================================================================
+
+  logic               commit_fire;
+  logic               commit_held;
+  cq_round_t          commit_round_previous;
+  logic               commit_last_previous;
+  logic [LAYER_W-1:0] group_count;
+  logic [LAYER_W-1:0] decode_count;
+
+  assign commit_fire = commit_valid && commit_if.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_held <= 1'b0;
+      group_count <= '0;
+    end else begin
+      commit_held <= commit_valid && !commit_if.ready;
+      if (commit_fire) group_count <= commit_last ? '0 : group_count + 1'b1;
+    end
+    commit_round_previous <= commit_round;
+    commit_last_previous  <= commit_last;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (commit_held) begin
+        assume (commit_valid && commit_round == commit_round_previous
+                && commit_last == commit_last_previous);
+      end
+      if (commit_valid) begin
+        assume (commit_round.distance[0] && commit_round.distance >= DIST_W'(MIN_DISTANCE)
+                && commit_round.distance <= DIST_W'(MAX_DISTANCE));
+      end
+      if (commit_valid && group_count == LAYER_W'(GROUP_MAX - 1)) assume (commit_last);
+    end
+  end
+
+  // ===========================================================================
+  // Engines
+  // ===========================================================================
+
+  // Each engine peels the decode whose last commit round was taken. Its final
+  // count only rises, stays within the commit layers and reaches them at done.
+  // Toggles use rows and columns below 3, which exist at every distance,
+  // because their position never reaches the record order.
+  logic [GRAPHS-1:0]              engine_busy;
+  logic [GRAPHS-1:0][LAYER_W-1:0] final_previous;
+  logic [GRAPHS-1:0]              toggle_held;
+  logic [GRAPHS-1:0][LAYER_W-1:0] toggle_layer_previous;
+  logic [GRAPHS-1:0][ROW_W-1:0]   toggle_row_previous;
+  logic [GRAPHS-1:0][COL_W-1:0]   toggle_col_previous;
+  logic [GRAPHS-1:0]              toggle_ready;
+
+  assign toggle_ready[GRAPH_X] = zframe_if.ready;
+  assign toggle_ready[GRAPH_Z] = xframe_if.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_busy  <= '0;
+      decode_count <= '0;
+      toggle_held  <= '0;
+    end else begin
+      if (commit_fire && commit_last) begin
+        engine_busy  <= '1;
+        decode_count <= group_count + 1'b1;
+      end
+      for (int g = 0; g < GRAPHS; g++) begin
+        if (done[g]) engine_busy[g] <= 1'b0;
+        toggle_held[g] <= toggle_valid[g] && !toggle_ready[g];
+      end
+    end
+    final_previous        <= final_layers;
+    toggle_layer_previous <= toggle_layer;
+    toggle_row_previous   <= toggle_row;
+    toggle_col_previous   <= toggle_col;
+  end
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_engine
+    always_comb begin
+      if (rst_n) begin
+        if (!engine_busy[g]) begin
+          assume (final_layers[g] == '0 && !done[g] && !toggle_valid[g]);
+        end else begin
+          assume (final_layers[g] <= decode_count);
+          if (!done[g]) assume (final_layers[g] >= final_previous[g]);
+        end
+        if (done[g]) begin
+          assume ((final_layers[g] == decode_count || final_previous[g] == decode_count)
+                  && !toggle_valid[g]);
+        end
+        if (toggle_held[g]) begin
+          assume (toggle_valid[g] && toggle_layer[g] == toggle_layer_previous[g]
+                  && toggle_row[g] == toggle_row_previous[g]
+                  && toggle_col[g] == toggle_col_previous[g]);
+        end
+        if (toggle_valid[g]) begin
+          assume (toggle_layer[g] < decode_count && toggle_layer[g] >= final_layers[g]
+                  && toggle_row[g] < ROW_W'(MIN_DISTANCE) && toggle_col[g] < COL_W'(MIN_DISTANCE));
+        end
+      end
+    end
+  end
+
+  // The X graph corrects the Z frame
+  assign zframe_if.valid        = toggle_valid[GRAPH_X];
+  assign zframe_if.layer        = toggle_layer[GRAPH_X];
+  assign zframe_if.qubit_row    = toggle_row[GRAPH_X];
+  assign zframe_if.qubit_col    = toggle_col[GRAPH_X];
+  assign zframe_if.final_layers = final_layers[GRAPH_X];
+  assign zframe_if.done         = done[GRAPH_X];
+  assign xframe_if.valid        = toggle_valid[GRAPH_Z];
+  assign xframe_if.layer        = toggle_layer[GRAPH_Z];
+  assign xframe_if.qubit_row    = toggle_row[GRAPH_Z];
+  assign xframe_if.qubit_col    = toggle_col[GRAPH_Z];
+  assign xframe_if.final_layers = final_layers[GRAPH_Z];
+  assign xframe_if.done         = done[GRAPH_Z];
+
+  // ===========================================================================
+  // Header order
+  // ===========================================================================
+
+  // One commit round, picked by the solver, is tagged in bit 0 of its round
+  // number and all others are left untagged. Its header must be taken after
+  // exactly as many headers as there were rounds committed before it. The unit
+  // never looks at the round number, so this covers every round.
+  logic              head_fire;
+  logic              watch_pending;
+  logic              watch_used;
+  logic [CountW-1:0] watch_ahead;
+  logic [CountW-1:0] in_flight;
+  logic              tag_seen;
+
+  assign head_fire  = record_if.head_valid && head_ready;
+  assign watch_fire = commit_fire && watch && !watch_used;
+  assign tag_seen   = record_if.head_round.round[HEADER_ROUND_LSB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight     <= '0;
+      watch_pending <= 1'b0;
+      watch_used    <= 1'b0;
+      watch_ahead   <= '0;
+    end else begin
+      in_flight <= in_flight + CountW'(commit_fire) - CountW'(head_fire);
+      if (watch_fire) begin
+        watch_used    <= 1'b1;
+        watch_pending <= 1'b1;
+        watch_ahead   <= in_flight - CountW'(head_fire);
+      end else if (watch_pending && head_fire) begin
+        if (watch_ahead == '0) watch_pending <= 1'b0;
+        else watch_ahead <= watch_ahead - 1'b1;
+      end
+    end
+  end
+
+  header_in_order : assert property (@(posedge clk)
+      !rst_n || !head_fire || tag_seen == (watch_pending && watch_ahead == '0));
+
+  header_was_committed : assert property (@(posedge clk) !rst_n || !head_fire || in_flight != '0);
+
+  // ===========================================================================
+  // Invariants for induction
+  // ===========================================================================
+
+  // Headers still to be taken form one sequence: the header register, the
+  // rest of the head buffer from head_slot, then the whole newer buffer. The
+  // positions in that sequence tie the slot tags to the watch counters.
+  logic                                  head_buffer;
+  logic                                  other_buffer;
+  logic [                   LAYER_W-1:0] head_slot;
+  logic                                  head_valid;
+  logic                                  fill_buffer;
+  logic                                  decode_buffer;
+  logic                                  fill_open;
+  logic [             FRAME_BUFFERS-1:0] active;
+  logic [             FRAME_BUFFERS-1:0] filled;
+  logic [             FRAME_BUFFERS-1:0] complete;
+  logic [             FRAME_BUFFERS-1:0] headed;
+  logic [             FRAME_BUFFERS-1:0] waiting;
+  logic [FRAME_BUFFERS-1:0][LAYER_W-1:0] count;
+  logic [                    CountW-1:0] head_left;
+  logic [                    CountW-1:0] other_left;
+  logic                                  tags_ok;
+
+  assign head_buffer   = u_frame.head_buffer;
+  assign other_buffer  = !head_buffer;
+  assign head_slot     = u_frame.head_slot;
+  assign head_valid    = u_frame.head_valid;
+  assign fill_buffer   = u_frame.fill_buffer;
+  assign decode_buffer = u_frame.decode_buffer;
+  assign fill_open     = u_frame.fill_open;
+  assign active        = u_frame.buffer_active;
+  assign filled        = u_frame.buffer_filled;
+  assign complete      = u_frame.buffer_complete;
+  assign headed        = u_frame.buffer_headed;
+  assign count         = u_frame.buffer_count;
+  assign waiting       = active & ~headed;
+  assign head_left     = waiting[head_buffer] ? CountW'(count[head_buffer] - head_slot) : '0;
+  assign other_left    = waiting[other_buffer] ? CountW'(count[other_buffer]) : '0;
+
+  always_comb begin
+    tags_ok = 1'b1;
+    if (head_valid && u_frame.head_round.round[HEADER_ROUND_LSB]
+                      != (watch_pending && watch_ahead == '0)) begin
+      tags_ok = 1'b0;
+    end
+    for (int s = 0; s < LAYER_MAX; s++) begin
+      logic [CountW-1:0] position;
+      logic              tag;
+
+      if (waiting[head_buffer] && LAYER_W'(s) >= head_slot && LAYER_W'(s) < count[head_buffer]) begin
+        position = CountW'(head_valid) + CountW'(LAYER_W'(s) - head_slot);
+        tag      = u_frame.slot_round[head_buffer][s].round[HEADER_ROUND_LSB];
+        if (tag != (watch_pending && watch_ahead == position)) tags_ok = 1'b0;
+      end
+      if (waiting[other_buffer] && LAYER_W'(s) < count[other_buffer]) begin
+        position = CountW'(head_valid) + head_left + CountW'(s);
+        tag      = u_frame.slot_round[other_buffer][s].round[HEADER_ROUND_LSB];
+        if (tag != (watch_pending && watch_ahead == position)) tags_ok = 1'b0;
+      end
+    end
+  end
+
+  inv_in_flight : assert property (@(posedge clk)
+      !rst_n || in_flight == CountW'(head_valid) + head_left + other_left);
+
+  inv_tags : assert property (@(posedge clk) !rst_n || tags_ok);
+
+  inv_watch : assert property (@(posedge clk)
+      !rst_n || !watch_pending || (watch_used && watch_ahead < in_flight));
+
+  inv_head_slot : assert property (@(posedge clk)
+      !rst_n || (waiting[head_buffer] ? (head_slot <= count[head_buffer]
+                                         && (!filled[head_buffer] || head_slot < count[head_buffer]))
+                                      : (head_slot == '0 && head_buffer == fill_buffer
+                                         && !waiting[other_buffer])));
+
+  inv_buffer_order : assert property (@(posedge clk)
+      !rst_n || !waiting[other_buffer]
+      || (waiting[head_buffer] && filled[head_buffer] && decode_buffer == other_buffer));
+
+  inv_fill : assert property (@(posedge clk)
+      !rst_n || (fill_open ? fill_buffer == decode_buffer
+                           : (fill_buffer != decode_buffer || active == '0))
+      && (!active[decode_buffer] || filled[decode_buffer] || fill_open));
+
+  inv_older : assert property (@(posedge clk)
+      !rst_n || !active[!decode_buffer] || (filled[!decode_buffer] && complete[!decode_buffer]));
+
+  inv_release_reset : assert property (@(posedge clk)
+      !rst_n || !fill_open || (u_frame.done_seen == '0 && u_frame.final_count == '0));
+
+  inv_group : assert property (@(posedge clk)
+      !rst_n || (group_count == (fill_open ? count[fill_buffer] : '0)
+                 && group_count < LAYER_W'(GROUP_MAX)));
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer_invariant
+    inv_count : assert property (@(posedge clk)
+        !rst_n || (count[b] <= LAYER_W'(GROUP_MAX) && (!active[b] || count[b] != '0)));
+
+    inv_release : assert property (@(posedge clk) !rst_n || u_frame.release_limit[b] <= count[b]);
+  end
+
+  // The frame index of the release state is the graph index flipped
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_engine_invariant
+    localparam int Frame = GRAPHS - 1 - g;
+
+    inv_final : assert property (@(posedge clk)
+        !rst_n || u_frame.final_count[Frame] <= count[decode_buffer]);
+
+    inv_busy : assert property (@(posedge clk)
+        !rst_n || !engine_busy[g]
+        || (active[decode_buffer] && filled[decode_buffer] && !complete[decode_buffer]
+            && decode_count == count[decode_buffer] && !u_frame.done_seen[Frame]));
+
+    // A done in the six-cycle release delay belongs to the decode in progress
+    logic done_in_flight;
+
+    always_comb begin
+      done_in_flight = 1'b0;
+      for (int k = 0; k < 6; k++) begin
+        if (u_frame.done_delay[k][Frame]) done_in_flight = 1'b1;
+      end
+    end
+
+    inv_done : assert property (@(posedge clk)
+        !rst_n || !done_in_flight
+        || (!engine_busy[g] && !u_frame.done_seen[Frame] && active[decode_buffer]
+            && filled[decode_buffer] && !complete[decode_buffer]));
+  end
+
+  // Buffers are freed in the order they were opened. Beats are read and
+  // drained in that order too, and each read buffer has one end marker in
+  // flight until it is drained.
+  logic                            beat_buffer;
+  logic [             LAYER_W-1:0] beat_slot;
+  logic [       FRAME_BUFFERS-1:0] read;
+  logic [       FRAME_BUFFERS-1:0] drained;
+  logic [       FRAME_BUFFERS-1:0] reading;
+  logic                            older_buffer;
+  logic [                     5:0] marker_valid;
+  logic [                     5:0] marker_buffer;
+  logic [FRAME_BUFFERS-1:0][  2:0] marker_count;
+  logic                            first_marker;
+  logic                            first_marker_buffer;
+
+  assign beat_buffer  = u_frame.beat_buffer;
+  assign beat_slot    = u_frame.beat_slot;
+  assign read         = u_frame.buffer_read;
+  assign drained      = u_frame.buffer_drained;
+  assign reading      = active & ~read;
+  assign older_buffer = !decode_buffer;
+
+  // Flight order is the four prefetch entries from the oldest, then the two
+  // return stages, as sized in cq_frame
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      logic [1:0] index;
+      index            = 2'(u_frame.u_prefetch.read_index + 2'(j));
+      marker_valid[j]  = (3'(j) < u_frame.u_prefetch.count)
+                       && u_frame.u_prefetch.storage[index][1];
+      marker_buffer[j] = u_frame.u_prefetch.storage[index][0];
+    end
+    marker_valid[4]  = u_frame.return_valid[1] && u_frame.return_end[1];
+    marker_buffer[4] = u_frame.return_buffer[1];
+    marker_valid[5]  = u_frame.return_valid[0] && u_frame.return_end[0];
+    marker_buffer[5] = u_frame.return_buffer[0];
+
+    marker_count        = '0;
+    first_marker        = 1'b0;
+    first_marker_buffer = 1'b0;
+    for (int j = 0; j < 6; j++) begin
+      if (marker_valid[j]) begin
+        marker_count[marker_buffer[j]] = marker_count[marker_buffer[j]] + 1'b1;
+        if (!first_marker) first_marker_buffer = marker_buffer[j];
+        first_marker = 1'b1;
+      end
+    end
+  end
+
+  inv_beat_slot : assert property (@(posedge clk)
+      !rst_n || (reading[beat_buffer] ? (beat_slot <= count[beat_buffer]
+                                         && (!filled[beat_buffer] || beat_slot < count[beat_buffer]))
+                                      : (beat_slot == '0 && beat_buffer == fill_buffer
+                                         && !reading[!beat_buffer])));
+
+  inv_read_order : assert property (@(posedge clk)
+      !rst_n || !reading[!beat_buffer]
+      || (reading[beat_buffer] && filled[beat_buffer] && decode_buffer == !beat_buffer));
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_marker_invariant
+    inv_markers : assert property (@(posedge clk)
+        !rst_n || marker_count[b] == 3'(active[b] && read[b] && !drained[b]));
+
+    inv_drained_read : assert property (@(posedge clk) !rst_n || !drained[b] || read[b]);
+
+    inv_flags : assert property (@(posedge clk)
+        !rst_n || !(headed[b] || read[b] || drained[b] || complete[b]) || filled[b]);
+  end
+
+  inv_prefetch : assert property (@(posedge clk)
+      !rst_n || (u_frame.u_prefetch.count <= 3'(4)
+                 && u_frame.u_prefetch.write_index
+                    == 2'(u_frame.u_prefetch.read_index + 2'(u_frame.u_prefetch.count))
+                 && u_frame.inflight == 3'(u_frame.return_valid[0]) + 3'(u_frame.return_valid[1])
+                 && u_frame.inflight + u_frame.u_prefetch.count <= 3'(4)));
+
+  inv_marker_order : assert property (@(posedge clk)
+      !rst_n || marker_count[0] == '0 || marker_count[1] == '0 || first_marker_buffer == older_buffer);
+
+  inv_free_order : assert property (@(posedge clk)
+      !rst_n || !active[older_buffer]
+      || (active[decode_buffer] && (!read[decode_buffer] || read[older_buffer])
+          && (!drained[decode_buffer] || drained[older_buffer])
+          && (!headed[decode_buffer] || headed[older_buffer])));
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  tagged_header_taken : cover property (@(posedge clk)
+      rst_n && head_fire && tag_seen && in_flight > CountW'(2));
+
+endmodule

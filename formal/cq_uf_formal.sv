@@ -1,0 +1,309 @@
+// =============================================================================
+// cq_uf_formal.sv  Formal harness of cq_uf, root table acyclicity
+// =============================================================================
+
+module cq_uf_formal
+  import cq_pkg::*;
+  import cq_uf_pkg::*;
+#(
+    parameter int VERTICES   = 4,
+    parameter bit FROM_RESET = 1'b1
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              decode_start,
+    input logic                              lane_valid,
+    input cq_uf_op_e                         lane_op,
+    input logic [$clog2(VERTICES)-1:0]       a_index,
+    input logic [$clog2(VERTICES)-1:0]       b_index,
+    input logic [VERTICES-1:0][VERTEX_W-1:0] vertex_choice
+);
+
+  localparam int IndexW = $clog2(VERTICES);
+  localparam int OutstandingW = UF_ENTRY_W + 2;
+
+  typedef logic [IndexW-1:0] index_t;
+
+  // ===========================================================================
+  // Start and vertex set
+  // ===========================================================================
+
+  logic                              started = 1'b0;
+  logic [VERTICES-1:0][VERTEX_W-1:0] vertex;
+  logic [VERTICES-1:0][VERTEX_W-1:0] vertex_held;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // From reset, or from a quiet unit whose table holds any acyclic forest
+  always_comb begin
+    if (FROM_RESET && !started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // The solver picks the vertices in the first cycle, and requests name only these
+  always_ff @(posedge clk) begin
+    if (!started) vertex_held <= vertex_choice;
+  end
+
+  assign vertex = started ? vertex_held : vertex_choice;
+
+  for (genvar i = 0; i < VERTICES; i++) begin : g_vertex
+    vertex_in_table : assume property (@(posedge clk) vertex[i] < VERTEX_W'(VERTEX_MAX));
+    for (genvar j = 0; j < i; j++) begin : g_distinct
+      vertices_distinct : assume property (@(posedge clk) vertex[i] != vertex[j]);
+    end
+  end
+
+  // Layers, rows, k and edge indices only reach the anchor and the lowest
+  // layer, never a parent pointer, so they are left at zero to keep the model
+  // small. The peel port is tied off because its finds enter the same
+  // in-order request table as finds on the lane port.
+  cq_uf_req_t request;
+
+  always_comb begin
+    request        = '0;
+    request.op     = lane_op;
+    request.a.addr = vertex[a_index];
+    request.b.addr = vertex[b_index];
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+
+  cq_uf_if uf_if ();
+
+  assign uf_if.decode_start  = decode_start;
+  assign uf_if.lane_valid[0] = lane_valid;
+  assign uf_if.lane_req[0]   = request;
+  assign uf_if.peel_valid    = 1'b0;
+  assign uf_if.peel_vertex   = '0;
+
+  cq_uf u_uf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .uf_if(uf_if.uf)
+  );
+
+  // ===========================================================================
+  // Request contract
+  // ===========================================================================
+
+  logic                    lane_fire;
+  logic [OutstandingW-1:0] outstanding;
+  logic                    opened;
+  logic [    VERTICES-1:0] member;
+  logic                    held;
+  cq_uf_op_e               op_previous;
+  index_t                  a_previous;
+  index_t                  b_previous;
+
+  assign lane_fire = lane_valid && uf_if.lane_ready[0];
+
+  // Membership follows the accepted requests, which take effect in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      opened      <= 1'b0;
+      member      <= '0;
+      held        <= 1'b0;
+    end else begin
+      outstanding <= outstanding + OutstandingW'(lane_fire) - OutstandingW'(uf_if.lane_rsp_valid[0]);
+      held        <= lane_valid && !uf_if.lane_ready[0];
+      if (decode_start) begin
+        opened <= 1'b1;
+        member <= '0;
+      end else if (lane_fire && lane_op == UF_DEFECT) begin
+        member[a_index] <= 1'b1;
+      end else if (lane_fire && lane_op == UF_UNION) begin
+        member[b_index] <= 1'b1;
+      end
+    end
+    op_previous <= lane_op;
+    a_previous  <= a_index;
+    b_previous  <= b_index;
+  end
+
+  always_comb begin
+    if (rst_n && started) begin
+      if (held) assume (lane_valid && lane_op == op_previous && a_index == a_previous
+                        && b_index == b_previous);
+      if (decode_start) assume (!lane_valid && !held && outstanding == '0);
+      if (!opened) assume (!lane_valid);
+      assume (32'(a_index) < VERTICES && 32'(b_index) < VERTICES);
+      if (lane_valid && lane_op == UF_DEFECT) assume (!member[a_index]);
+      if (lane_valid && lane_op inside {UF_UNION, UF_BOUNDARY}) assume (member[a_index]);
+    end
+  end
+
+  // ===========================================================================
+  // Shadow of the tracked words
+  // ===========================================================================
+
+  logic        [UF_BANKS-1:0]                write_enable;
+  logic        [UF_BANKS-1:0][UF_WORD_W-1:0] write_word;
+  cq_uf_word_t [UF_BANKS-1:0]                write_data;
+
+  for (genvar b = 0; b < UF_BANKS; b++) begin : g_bank
+    assign write_enable[b] = u_uf.g_bank[b].u_bank.ram_write_enable;
+    assign write_word[b]   = u_uf.g_bank[b].u_bank.ram_write_word;
+    assign write_data[b]   = u_uf.g_bank[b].u_bank.ram_write_data;
+  end
+
+  logic        [VERTICES-1:0][UF_BANK_W-1:0] vertex_bank;
+  logic        [VERTICES-1:0][UF_WORD_W-1:0] vertex_word;
+  cq_uf_word_t [VERTICES-1:0]                shadow;
+
+  for (genvar i = 0; i < VERTICES; i++) begin : g_shadow
+    assign vertex_bank[i] = uf_bank(vertex[i]);
+    assign vertex_word[i] = uf_word(vertex[i]);
+
+    always_ff @(posedge clk) begin
+      if (write_enable[vertex_bank[i]] && write_word[vertex_bank[i]] == vertex_word[i]) begin
+        shadow[i] <= write_data[vertex_bank[i]];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Acyclicity
+  // ===========================================================================
+
+  logic   [UF_TAG_W-1:0] generation;
+  logic   [VERTICES-1:0] live;
+  logic   [VERTICES-1:0] child;
+  logic   [VERTICES-1:0] parent_known;
+  index_t [VERTICES-1:0] parent;
+  logic   [VERTICES-1:0] reaches_root;
+  logic                  checking;
+
+  assign generation = u_uf.generation;
+  assign checking   = rst_n && u_uf.init_done;
+
+  always_comb begin
+    for (int i = 0; i < VERTICES; i++) begin
+      live[i]         = uf_live(shadow[i], generation);
+      child[i]        = live[i] && !shadow[i].root;
+      parent_known[i] = 1'b0;
+      parent[i]       = index_t'(i);
+      for (int j = 0; j < VERTICES; j++) begin
+        if (shadow[i].payload.link.parent == vertex[j]) begin
+          parent_known[i] = 1'b1;
+          parent[i]       = index_t'(j);
+        end
+      end
+    end
+  end
+
+  // A chain of live children must end on a live root within VERTICES steps
+  always_comb begin
+    for (int i = 0; i < VERTICES; i++) begin
+      index_t cursor;
+      logic   broken;
+      cursor = index_t'(i);
+      broken = 1'b0;
+      for (int step = 0; step < VERTICES; step++) begin
+        if (child[cursor]) begin
+          if (!parent_known[cursor]) broken = 1'b1;
+          cursor = parent[cursor];
+        end
+      end
+      reaches_root[i] = !broken && !child[cursor] && (live[cursor] || !live[i]);
+    end
+  end
+
+  for (genvar i = 0; i < VERTICES; i++) begin : g_check
+    chain_reaches_root : assert property (@(posedge clk) !checking || reaches_root[i]);
+  end
+
+  // ===========================================================================
+  // Quiet start with a forest
+  // ===========================================================================
+
+  // Without reset the first state is a unit at rest whose table holds any
+  // acyclic forest of live words on the tracked vertices and no other member
+  // word. Sizes and defect bits are left free, because linking one root
+  // under another or halving a path cannot close a cycle whatever they are.
+  if (!FROM_RESET) begin : g_forest
+    always_comb begin
+      if (!started) begin
+        assume (u_uf.init_done && !u_uf.advance_pending && u_uf.count == '0
+                && u_uf.head == u_uf.tail
+                && !u_uf.u_commit.writes[0].valid && !u_uf.u_commit.writes[1].valid
+                && !u_uf.u_commit.rsp_valid && u_uf.since_previous != UF_TAG_W'(UF_GEN_LIMIT));
+        assume (opened && !held && outstanding == '0);
+        for (int i = 0; i < VERTICES; i++) begin
+          assume (reaches_root[i] && member[i] == live[i]
+                  && (!shadow[i].member || shadow[i].tag == generation));
+        end
+      end
+    end
+
+    for (genvar e = 0; e < UF_ENTRIES; e++) begin : g_entry
+      for (genvar side = 0; side < UF_SIDES; side++) begin : g_side
+        always_comb begin
+          if (!started) assume (u_uf.g_entry[e].g_side[side].u_walker.state == WALK_IDLE);
+        end
+      end
+    end
+
+    for (genvar b = 0; b < UF_BANKS; b++) begin : g_bank_rest
+      for (genvar w = 0; w < UF_BANK_WORDS; w++) begin : g_word
+        cq_uf_word_t stored;
+        logic        tracked;
+
+        assign stored = u_uf.g_bank[b].u_bank.u_ram.g_array.memory[w];
+
+        always_comb begin
+          tracked = 1'b0;
+          for (int i = 0; i < VERTICES; i++) begin
+            if (vertex_bank[i] == UF_BANK_W'(b) && vertex_word[i] == UF_WORD_W'(w)) begin
+              tracked = 1'b1;
+              if (!started) assume (stored == shadow[i]);
+            end
+          end
+          if (!started && !tracked) assume (stored == '0);
+        end
+      end
+
+      always_comb begin
+        if (!started) begin
+          assume (!u_uf.g_bank[b].u_bank.sweeping && !u_uf.g_bank[b].u_bank.ram_read_enable
+                  && u_uf.g_bank[b].u_bank.pipe_valid == '0
+                  && !u_uf.g_bank[b].u_bank.data_valid
+                  && !u_uf.g_bank[b].u_bank.ram_write_enable
+                  && u_uf.g_bank[b].u_bank.u_halve_fifo.count == '0
+                  && !u_uf.g_bank[b].u_bank.scrub_killed
+                  && u_uf.g_bank[b].u_bank.scrub_state == SCRUB_IDLE);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  logic roots_linked;
+
+  assign roots_linked = u_uf.commit && u_uf.u_commit.head_req.op == UF_UNION
+                      && u_uf.u_commit.root[0] && u_uf.u_commit.root[1]
+                      && u_uf.u_commit.side_vertex[0] != u_uf.u_commit.side_vertex[1];
+
+  // From a forest the link is asked for while a chain of two children exists
+  if (FROM_RESET) begin : g_reset_cover
+    roots_linked_seen : cover property (@(posedge clk) checking && roots_linked);
+  end else begin : g_forest_cover
+    logic deep_chain;
+
+    always_comb begin
+      deep_chain = 1'b0;
+      for (int i = 0; i < VERTICES; i++) begin
+        if (child[i] && parent_known[i] && child[parent[i]]) deep_chain = 1'b1;
+      end
+    end
+
+    deep_chain_linked : cover property (@(posedge clk) checking && deep_chain && roots_linked);
+  end
+
+endmodule
