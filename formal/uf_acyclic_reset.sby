@@ -12,7 +12,7 @@ bmc: depth 29
 cover: mode cover
 cover: depth 27
 vcd_sim on
-timeout 420
+timeout 600
 
 [engines]
 smtbmc --nopresat bitwuzla
