@@ -166,6 +166,29 @@ module cq_uf_formal
   end
 
   // ===========================================================================
+  // Table as the walkers see it
+  // ===========================================================================
+
+  // A committed word is snooped by every walker from the cycle after the
+  // commit, before it reaches the RAM, so the view lays the RAM write port
+  // and then the commit slots over the shadow.
+  cq_uf_word_t [VERTICES-1:0] view;
+
+  always_comb begin
+    for (int i = 0; i < VERTICES; i++) begin
+      view[i] = shadow[i];
+      if (write_enable[vertex_bank[i]] && write_word[vertex_bank[i]] == vertex_word[i]) begin
+        view[i] = write_data[vertex_bank[i]];
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (u_uf.u_commit.writes[slot].valid && u_uf.u_commit.writes[slot].addr == vertex[i]) begin
+          view[i] = u_uf.u_commit.writes[slot].word;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Acyclicity
   // ===========================================================================
 
@@ -182,12 +205,12 @@ module cq_uf_formal
 
   always_comb begin
     for (int i = 0; i < VERTICES; i++) begin
-      live[i]         = uf_live(shadow[i], generation);
-      child[i]        = live[i] && !shadow[i].root;
+      live[i]         = uf_live(view[i], generation);
+      child[i]        = live[i] && !view[i].root;
       parent_known[i] = 1'b0;
       parent[i]       = index_t'(i);
       for (int j = 0; j < VERTICES; j++) begin
-        if (shadow[i].payload.link.parent == vertex[j]) begin
+        if (view[i].payload.link.parent == vertex[j]) begin
           parent_known[i] = 1'b1;
           parent[i]       = index_t'(j);
         end

@@ -12,7 +12,7 @@ bmc: depth 10
 cover: mode cover
 cover: depth 8
 vcd_sim on
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc --nopresat bitwuzla

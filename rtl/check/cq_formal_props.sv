@@ -35,6 +35,7 @@ module cq_formal_props
     input logic                 m_axis_tlast
 );
 
+  // Both frame buffers, and the records still held by cq_egress
   localparam int RecordSlots = FRAME_BUFFERS * LAYER_MAX + 4;
   localparam int RecordSlotW = $clog2(RecordSlots);
   localparam int RecordCountW = $clog2(RecordSlots + 1);
