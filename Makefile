@@ -11,7 +11,7 @@ CHECKS     := rtl/cq_check_files.f
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth clean
+.PHONY: lint elab test synth sta clean
 
 lint:
 	@for list in $(FILE_LISTS); do \
@@ -44,6 +44,10 @@ mutants:
 
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn synth
+
+sta: synth
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
+	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,8 @@
 # =============================================================================
 
 CQ_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-CQ_FILE_LIST ?= $(CQ_ROOT)/rtl/cq_d17.f
+CQ_DISTANCE  ?= 17
+CQ_FILE_LIST ?= $(CQ_ROOT)/rtl/cq_d$(CQ_DISTANCE).f
 
 # =============================================================================
 # Design
@@ -29,12 +30,19 @@ export PLATFORM             = ihp-sg13g2
 export VERILOG_FILES        = $(addprefix $(CQ_ROOT)/,$(CQ_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CQ_ROOT)/,$(CQ_INCLUDES))
 export VERILOG_DEFINES      = $(CQ_DEFINES)
-export VERILOG_TOP_PARAMS   = MAX_DISTANCE 17
+export VERILOG_TOP_PARAMS   = MAX_DISTANCE $(CQ_DISTANCE)
 export SDC_FILE             = $(CQ_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export CORNERS              = slow fast
+
+# The units variant keeps every unit above about 5,000 gates as its own
+# module, so that technology mapping runs unit by unit.
+ifeq ($(FLOW_VARIANT),units)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 5000
+endif
 
 # =============================================================================
 # SRAM macros

@@ -14,6 +14,8 @@ set output_min 0.0
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port]
 
+# rst_n keeps the data input budget here. Timing before placement in
+# sta.tcl cuts it, because its buffer tree is only built at placement.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $input_max  -clock $clk_name $data_inputs

@@ -1,0 +1,393 @@
+# =============================================================================
+# sta.tcl  Slow and fast corner timing of the synthesized netlist
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# The synchronous reset reaches every control flop through one net that is
+# buffered only at placement. Its unbuffered load gives a slew no real tree
+# has, so the port is left out of timing here and timed after placement.
+set_false_path -from [get_ports rst_n]
+
+set report_dir  $::env(REPORTS_DIR)
+set scenes      {slow fast}
+set period      [format %.2f [get_property [get_clocks core_clock] period]]
+set sram_margin [expr {0.2 * $period}]
+set top_paths   20
+set unit_paths  5
+set max_ends    200000
+
+# =============================================================================
+# Naming
+# =============================================================================
+
+# Unit of an instance or port name, with the graph for the engine units
+proc unit_of {name} {
+  set name [string map {"\\" ""} $name]
+  if {[regexp {^g_engine\[([01])\]\.u_([a-z]+)} $name -> graph unit]} {
+    return "cq_${unit}.[lindex {x z} $graph]"
+  }
+  if {[regexp {^u_([a-z]+)} $name -> unit]} {
+    return "cq_$unit"
+  }
+  return "port"
+}
+
+proc instance_of {pin_name} {
+  set slash [string last "/" $pin_name]
+  if {$slash < 0} {
+    return $pin_name
+  }
+  return [string range $pin_name 0 [expr {$slash - 1}]]
+}
+
+# Register or port name without the cell type suffix
+proc signal_of {pin_name} {
+  set name [string map {"\\" ""} [instance_of $pin_name]]
+  regsub {\$_[A-Z0-9_]+_$} $name {} name
+  return $name
+}
+
+proc ns {seconds} {
+  return [format "%.3f" [expr {$seconds * 1e9}]]
+}
+
+# =============================================================================
+# Path measures
+# =============================================================================
+
+proc start_pin {path_end} {
+  return [[[$path_end path] start_path] pin]
+}
+
+proc start_of {path_end} {
+  return [get_full_name [start_pin $path_end]]
+}
+
+proc end_of {path_end} {
+  return [get_full_name [$path_end pin]]
+}
+
+# Logic cells and fanout buffers from the launch point to the capture pin
+proc path_shape {path_end} {
+  set start [start_of $path_end]
+  set logic 0
+  set buffers 0
+  foreach pin [[$path_end path] pins] {
+    set name [get_full_name $pin]
+    if {$name eq $start} {
+      break
+    }
+    if {[string first "/" $name] < 0 || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    if {[string match "sg13g2_buf_*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+      incr buffers
+    } else {
+      incr logic
+    }
+  }
+  return [list $logic $buffers]
+}
+
+# Unnamed registers left by synthesis are counted with the launching unit
+proc end_unit {path_end} {
+  set unit [unit_of [end_of $path_end]]
+  if {$unit eq "port" && [string index [end_of $path_end] 0] eq "_"} {
+    set unit [unit_of [start_of $path_end]]
+    if {$unit eq "port" && [string index [start_of $path_end] 0] eq "_"} {
+      set unit "unnamed"
+    }
+  }
+  return $unit
+}
+
+# Launch register and capture bus, to list one path per register pair
+proc register_pair {path_end} {
+  set start [regsub {\.g_row\[[0-9]+\]\.g_column\[[0-9]+\]\.g_tile\.u_macro$} \
+               [signal_of [start_of $path_end]] {}]
+  set end_bus [regsub {\[[0-9]+\]$} [signal_of [end_of $path_end]] {}]
+  return "$start $end_bus"
+}
+
+# Path ends die at the next path search, so each one is turned into a line
+# of text at once. The start and end pins stay valid.
+proc setup_ends {scene args} {
+  global max_ends
+  return [find_timing_paths -scenes $scene -path_delay max -sort_by_slack \
+            -group_path_count $max_ends -endpoint_path_count 1 {*}$args]
+}
+
+proc worst_path {scene min_max args} {
+  return [find_timing_paths -scenes $scene -path_delay $min_max -group_path_count 1 {*}$args]
+}
+
+proc path_line {path_end} {
+  lassign [path_shape $path_end] logic buffers
+  return [format "%-11s %8s %5d %7d %8s  %s -> %s" [end_unit $path_end] \
+            [ns [$path_end slack]] $logic $buffers [ns [$path_end data_arrival_time]] \
+            [signal_of [start_of $path_end]] [signal_of [end_of $path_end]]]
+}
+
+set path_header [format "%-11s %8s %5s %7s %8s  %s" unit slack logic buffers arrival \
+                   "start -> end"]
+
+# Full report of one path, found again from its pins
+proc report_path {scene min_max start end file} {
+  if {[string first "/" [get_full_name $start]] < 0} {
+    set from [get_ports [get_full_name $start]]
+  } else {
+    set from [get_cells -of_objects $start]
+  }
+  report_checks -scenes $scene -path_delay $min_max -fields {fanout slew} -digits 3 \
+    -from $from -to $end >> $file
+}
+
+# =============================================================================
+# As synthesized
+# =============================================================================
+
+# Synthesis leaves high-fanout nets unbuffered, so these figures are kept
+# only to show the size of that effect.
+foreach scene $scenes {
+  set unbuffered_wns($scene) [[worst_path $scene max] slack]
+}
+
+# =============================================================================
+# Fanout buffering
+# =============================================================================
+
+# Gain-based buffering without placement gives every net a realistic drive.
+# The synthesis buffers are removed first, as the floorplan step does.
+set block [ord::get_db_block]
+set synthesized_cells [llength [$block getInsts]]
+remove_buffers
+set unbuffered_cells [llength [$block getInsts]]
+repair_design -pre_placement -match_cell_footprint
+set buffered_cells [llength [$block getInsts]]
+
+# =============================================================================
+# Area, registers and macros
+# =============================================================================
+
+# Flat synthesis keeps instance names for registers and macros only
+set dbu        [expr {double([$block getDbUnitsPerMicron])}]
+set cell_area  0.0
+set sram_area  0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area   [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
+  set macro  [string match "RM_IHPSG13_*" [$master getName]]
+  if {$macro} {
+    set sram_area [expr {$sram_area + $area}]
+  } else {
+    set cell_area [expr {$cell_area + $area}]
+  }
+
+  set name [$inst getName]
+  if {[string index $name 0] eq "_"} {
+    continue
+  }
+  set unit [unit_of $name]
+  if {![info exists register_count($unit)]} {
+    set register_count($unit) 0
+    set macro_count($unit) 0
+    set macro_area($unit) 0.0
+  }
+  if {$macro} {
+    incr macro_count($unit)
+    set macro_area($unit) [expr {$macro_area($unit) + $area}]
+  } elseif {[$master isSequential]} {
+    incr register_count($unit)
+  }
+}
+
+set cells [open $report_dir/sta_cells.txt w]
+puts $cells [format "%-11s %9s %7s %12s" unit registers macros macro_um2]
+foreach unit [lsort [array names register_count]] {
+  puts $cells [format "%-11s %9d %7d %12.0f" $unit $register_count($unit) \
+                 $macro_count($unit) $macro_area($unit)]
+}
+close $cells
+
+# =============================================================================
+# Setup, hold and SRAM paths per corner
+# =============================================================================
+
+set macros       [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
+set units        {}
+set worst_pairs  {}
+set worst_lines  {}
+
+foreach scene $scenes {
+  set ends [setup_ends $scene]
+  set wns($scene) [[lindex $ends 0] slack]
+  set tns($scene) 0.0
+  set failing($scene) 0
+
+  # Endpoints by capturing unit, in slack order
+  foreach path_end $ends {
+    set slack [$path_end slack]
+    set unit  [end_unit $path_end]
+    set key   "$scene $unit"
+    if {![info exists unit_wns($key)]} {
+      set unit_wns($key) $slack
+      set unit_tns($key) 0.0
+      set unit_failing($key) 0
+      set unit_ends($key) 0
+      set unit_pairs($key) {}
+      if {[lsearch -exact $units $unit] < 0} {
+        lappend units $unit
+      }
+      if {$scene eq "slow"} {
+        set unit_worst($unit) [list [start_pin $path_end] [$path_end pin]]
+      }
+    }
+    incr unit_ends($key)
+    if {$slack < 0} {
+      set tns($scene) [expr {$tns($scene) + $slack}]
+      set unit_tns($key) [expr {$unit_tns($key) + $slack}]
+      incr failing($scene)
+      incr unit_failing($key)
+    }
+
+    # Distinct register pairs only, because one bus would fill the lists
+    if {$scene eq "slow"} {
+      set pair [register_pair $path_end]
+      if {[llength $unit_pairs($key)] < $unit_paths &&
+          [lsearch -exact $unit_pairs($key) $pair] < 0} {
+        lappend unit_pairs($key) $pair
+        lappend unit_lines($unit) [path_line $path_end]
+      }
+      if {[llength $worst_pairs] < $top_paths && [lsearch -exact $worst_pairs $pair] < 0} {
+        lappend worst_pairs $pair
+        lappend worst_lines [path_line $path_end]
+      }
+    }
+  }
+
+  set hold_ends [find_timing_paths -scenes $scene -path_delay min -sort_by_slack \
+                   -group_path_count $max_ends -endpoint_path_count 1 -slack_max 0]
+  set hold_failing($scene) [llength $hold_ends]
+  set hold_at_macros($scene) 0
+  foreach path_end $hold_ends {
+    if {[string match "RM_IHPSG13_*" [get_property [get_cells -of_objects [$path_end pin]] ref_name]]} {
+      incr hold_at_macros($scene)
+    }
+  }
+  set path_end [lindex $hold_ends 0]
+  if {$path_end eq ""} {
+    set path_end [worst_path $scene min]
+  }
+  set hold($scene) [$path_end slack]
+  set hold_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+
+  # SRAM access paths, launched by a macro or captured at a macro input
+  set sram_lines($scene) {}
+  set sram_pins($scene) {}
+  foreach direction {-from -to} objects [list $macros $macro_inputs] {
+    set path_end [worst_path $scene max $direction $objects]
+    set sram_slack($scene$direction) [$path_end slack]
+    lappend sram_lines($scene) [path_line $path_end]
+    lappend sram_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+  }
+}
+
+# Worst input path of every RAM wrapper, to show which macro inputs are
+# driven through logic rather than straight from a register
+set wrappers {}
+foreach macro $macros {
+  regsub {\.g_macros\..*$} [get_full_name $macro] {} wrapper
+  lappend wrapper_macros($wrapper) $macro
+  if {[lsearch -exact $wrappers $wrapper] < 0} {
+    lappend wrappers $wrapper
+  }
+}
+set wrapper_lines {}
+foreach wrapper [lsort $wrappers] {
+  set inputs [get_pins -of_objects $wrapper_macros($wrapper) -filter "direction == input"]
+  lappend wrapper_lines [path_line [worst_path slow max -to $inputs]]
+}
+
+# =============================================================================
+# Reports
+# =============================================================================
+
+set summary [open $report_dir/sta_summary.txt w]
+puts $summary [format "%-6s %10s %9s %11s %8s %9s %8s %9s %9s" corner unbuffered \
+                 wns tns failing hold failing sram_out sram_in]
+foreach scene $scenes {
+  puts $summary [format "%-6s %10s %9s %11s %8d %9s %8d %9s %9s" $scene \
+                   [ns $unbuffered_wns($scene)] [ns $wns($scene)] [ns $tns($scene)] \
+                   $failing($scene) [ns $hold($scene)] $hold_failing($scene) \
+                   [ns $sram_slack($scene-from)] [ns $sram_slack($scene-to)]]
+}
+puts $summary ""
+puts $summary "Times in ns at a $period ns period. SRAM access paths need\
+               [format %.2f $sram_margin] ns of slack."
+foreach scene $scenes {
+  puts $summary "Hold, $scene corner: $hold_at_macros($scene) of the $hold_failing($scene)\
+                 failing endpoints are SRAM macro inputs."
+}
+puts $summary "Cells: $synthesized_cells as synthesized, $unbuffered_cells without\
+               synthesis buffers, $buffered_cells after fanout buffering."
+puts $summary [format "Area after fanout buffering: %.0f um2 of standard cells,\
+               %.0f um2 of SRAM macros." $cell_area $sram_area]
+foreach scene $scenes {
+  puts $summary ""
+  puts $summary "SRAM access paths, $scene corner"
+  puts $summary $path_header
+  puts $summary [join $sram_lines($scene) "\n"]
+}
+puts $summary ""
+puts $summary "Worst input path of each RAM wrapper, slow corner"
+puts $summary $path_header
+puts $summary [join $wrapper_lines "\n"]
+close $summary
+
+set worst [open $report_dir/sta_worst_paths.txt w]
+puts $worst $path_header
+puts $worst [join $worst_lines "\n"]
+close $worst
+
+set by_unit [open $report_dir/sta_units.txt w]
+puts $by_unit [format "%-11s %9s %11s %8s %9s %11s %8s %9s" unit slow_wns slow_tns failing \
+                 fast_wns fast_tns failing endpoints]
+foreach unit $units {
+  set line [format "%-11s" $unit]
+  foreach scene $scenes {
+    set key "$scene $unit"
+    if {[info exists unit_wns($key)]} {
+      append line [format " %9s %11s %8d" [ns $unit_wns($key)] [ns $unit_tns($key)] \
+                     $unit_failing($key)]
+    } else {
+      append line [format " %9s %11s %8s" - - -]
+    }
+  }
+  append line [format " %9d" $unit_ends(slow $unit)]
+  puts $by_unit $line
+}
+puts $by_unit ""
+puts $by_unit $path_header
+foreach unit $units {
+  if {[info exists unit_lines($unit)]} {
+    puts $by_unit [join $unit_lines($unit) "\n"]
+  }
+}
+close $by_unit
+
+set detail $report_dir/sta_paths.txt
+close [open $detail w]
+foreach unit $units {
+  if {[info exists unit_worst($unit)]} {
+    report_path slow max {*}$unit_worst($unit) $detail
+  }
+}
+foreach scene $scenes {
+  foreach pins $sram_pins($scene) {
+    report_path $scene max {*}$pins $detail
+  }
+  report_path $scene min {*}$hold_pins($scene) $detail
+}
