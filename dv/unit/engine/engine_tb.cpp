@@ -171,7 +171,7 @@ class Bench {
         if (done_seen) problem("carry after done");
         if (!seen.carries.erase(pos)) seen.carries.insert(pos);
       }
-      if (dut_->uf_lane_fire) seen.uf_requests++;
+      seen.uf_requests += __builtin_popcount(static_cast<unsigned>(dut_->uf_lane_fire));
       if (dut_->uf_peel_fire) seen.uf_requests++;
 
       if (dut_->grow_done) {

@@ -5,74 +5,74 @@
 module engine_wrap
   import cq_pkg::*;
 (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  input  logic                                         graph_select,
+    input logic clk,
+    input logic rst_n,
+    input logic graph_select,
 
-  // configuration bank placed at index bank_select, its inverse in the other
-  input  logic                                         bank_select,
-  input  logic [DIST_W-1:0]                            distance,
-  input  logic [DIST_W-1:0]                            window,
-  input  logic [GRAPHS-1:0][QUBIT_MAX-1:0][WEIGHT_W-1:0] spatial_class,
-  input  logic [GRAPHS-1:0][STAB_MAX-1:0][WEIGHT_W-1:0]  time_class,
-  input  logic [GRAPHS-1:0][STAB_MAX-1:0]              dead_stab,
-  input  logic [QUBIT_MAX-1:0]                         dead_qubit,
+    // configuration bank placed at index bank_select, its inverse in the other
+    input logic                                              bank_select,
+    input logic [   DIST_W-1:0]                              distance,
+    input logic [   DIST_W-1:0]                              window,
+    input logic [   GRAPHS-1:0][QUBIT_MAX-1:0][WEIGHT_W-1:0] spatial_class,
+    input logic [   GRAPHS-1:0][ STAB_MAX-1:0][WEIGHT_W-1:0] time_class,
+    input logic [   GRAPHS-1:0][ STAB_MAX-1:0]               dead_stab,
+    input logic [QUBIT_MAX-1:0]                              dead_qubit,
 
-  // window geometry on every defect beat
-  input  logic                                         geo_bank,
-  input  logic [DIST_W-1:0]                            geo_distance,
-  input  logic [LAYER_W-1:0]                           geo_layers,
-  input  logic [LAYER_W-1:0]                           geo_commit_layers,
-  input  logic [1:0]                                   geo_top,
-  input  logic                                         geo_closure,
+    // window geometry on every defect beat
+    input logic               geo_bank,
+    input logic [ DIST_W-1:0] geo_distance,
+    input logic [LAYER_W-1:0] geo_layers,
+    input logic [LAYER_W-1:0] geo_commit_layers,
+    input logic [        1:0] geo_top,
+    input logic               geo_closure,
 
-  // defect streams
-  input  logic                                         grow_valid,
-  output logic                                         grow_ready,
-  input  logic                                         peel_valid,
-  output logic                                         peel_ready,
-  input  logic [LAYER_W-1:0]                           vertex_layer,
-  input  logic [ROW_W-1:0]                             vertex_row,
-  input  logic [KIDX_W-1:0]                            vertex_k,
-  input  logic [VERTEX_W-1:0]                          vertex_address,
-  input  logic                                         stream_empty,
-  input  logic                                         stream_last,
-  output logic                                         grow_done,
-  output logic                                         peel_done,
+    // defect streams
+    input  logic                grow_valid,
+    output logic                grow_ready,
+    input  logic                peel_valid,
+    output logic                peel_ready,
+    input  logic [ LAYER_W-1:0] vertex_layer,
+    input  logic [   ROW_W-1:0] vertex_row,
+    input  logic [  KIDX_W-1:0] vertex_k,
+    input  logic [VERTEX_W-1:0] vertex_address,
+    input  logic                stream_empty,
+    input  logic                stream_last,
+    output logic                grow_done,
+    output logic                peel_done,
 
-  // corrections, release and carries
-  output logic                                         correction_valid,
-  input  logic                                         correction_ready,
-  output logic [LAYER_W-1:0]                           correction_layer,
-  output logic [ROW_W-1:0]                             correction_row,
-  output logic [COL_W-1:0]                             correction_col,
-  output logic [LAYER_W-1:0]                           final_layers,
-  output logic                                         correction_done,
-  output logic                                         carry_valid,
-  input  logic                                         carry_ready,
-  output logic [POS_W-1:0]                             carry_pos,
+    // corrections, release and carries
+    output logic               correction_valid,
+    input  logic               correction_ready,
+    output logic [LAYER_W-1:0] correction_layer,
+    output logic [  ROW_W-1:0] correction_row,
+    output logic [  COL_W-1:0] correction_col,
+    output logic [LAYER_W-1:0] final_layers,
+    output logic               correction_done,
+    output logic               carry_valid,
+    input  logic               carry_ready,
+    output logic [  POS_W-1:0] carry_pos,
 
-  // observation
-  output logic [STEP_W-1:0]                            steps,
-  output logic                                         uf_lane_fire,
-  output logic                                         uf_peel_fire,
-  output logic                                         init_done
+    // observation
+    output logic [    STEP_W-1:0] steps,
+    output logic [GROW_LANES-1:0] uf_lane_fire,
+    output logic                  uf_peel_fire,
+    output logic                  init_done
 );
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
   cq_bank_if bank_if ();
-  cq_bank_t  bank_value;
+  cq_bank_t bank_value;
 
   always_comb begin
-    bank_value                  = '0;
-    bank_value.distance         = distance;
-    bank_value.window           = window;
-    bank_value.spatial_class    = spatial_class;
-    bank_value.time_class       = time_class;
-    bank_value.dead_stab        = dead_stab;
-    bank_value.dead_qubit       = dead_qubit;
+    bank_value               = '0;
+    bank_value.distance      = distance;
+    bank_value.window        = window;
+    bank_value.spatial_class = spatial_class;
+    bank_value.time_class    = time_class;
+    bank_value.dead_stab     = dead_stab;
+    bank_value.dead_qubit    = dead_qubit;
   end
 
   always_comb begin
@@ -80,8 +80,8 @@ module engine_wrap
     bank_if.bank[1] = bank_select ? bank_value : ~bank_value;
   end
 
-  assign bank_if.active_bank        = !bank_select;
-  assign bank_if.epoch              = '0;
+  assign bank_if.active_bank = !bank_select;
+  assign bank_if.epoch       = '0;
 
   // ---------------------------------------------------------------------------
   // Engines, one per graph
@@ -98,113 +98,113 @@ module engine_wrap
     geometry.closure       = geo_closure;
   end
 
-  cq_defect_if     grow_defect_if [GRAPHS] ();
-  cq_defect_if     peel_defect_if [GRAPHS] ();
-  cq_carry_if      carry_if [GRAPHS] ();
-  cq_graph_if      graph_if [GRAPHS] ();
-  cq_uf_if         uf_if [GRAPHS] ();
-  cq_edge_if       edge_if [GRAPHS] ();
-  cq_correction_if correction_if [GRAPHS] ();
+  cq_defect_if grow_defect_if[GRAPHS] ();
+  cq_defect_if peel_defect_if[GRAPHS] ();
+  cq_carry_if carry_if[GRAPHS] ();
+  cq_graph_if graph_if[GRAPHS] ();
+  cq_uf_if uf_if[GRAPHS] ();
+  cq_edge_if edge_if[GRAPHS] ();
+  cq_correction_if correction_if[GRAPHS] ();
 
-  logic [GRAPHS-1:0]               grow_ready_g;
-  logic [GRAPHS-1:0]               peel_ready_g;
-  logic [GRAPHS-1:0]               grow_done_g;
-  logic [GRAPHS-1:0]               peel_done_g;
-  logic [GRAPHS-1:0]               correction_valid_g;
-  logic [GRAPHS-1:0][LAYER_W-1:0]  correction_layer_g;
-  logic [GRAPHS-1:0][ROW_W-1:0]    correction_row_g;
-  logic [GRAPHS-1:0][COL_W-1:0]    correction_col_g;
-  logic [GRAPHS-1:0][LAYER_W-1:0]  final_layers_g;
-  logic [GRAPHS-1:0]               correction_done_g;
-  logic [GRAPHS-1:0]               carry_valid_g;
-  logic [GRAPHS-1:0][POS_W-1:0]    carry_pos_g;
-  logic [GRAPHS-1:0][STEP_W-1:0]   steps_g;
-  logic [GRAPHS-1:0]               lane_fire_g;
-  logic [GRAPHS-1:0]               peel_fire_g;
-  logic [GRAPHS-1:0]               init_done_g;
+  logic [GRAPHS-1:0]                 grow_ready_g;
+  logic [GRAPHS-1:0]                 peel_ready_g;
+  logic [GRAPHS-1:0]                 grow_done_g;
+  logic [GRAPHS-1:0]                 peel_done_g;
+  logic [GRAPHS-1:0]                 correction_valid_g;
+  logic [GRAPHS-1:0][   LAYER_W-1:0] correction_layer_g;
+  logic [GRAPHS-1:0][     ROW_W-1:0] correction_row_g;
+  logic [GRAPHS-1:0][     COL_W-1:0] correction_col_g;
+  logic [GRAPHS-1:0][   LAYER_W-1:0] final_layers_g;
+  logic [GRAPHS-1:0]                 correction_done_g;
+  logic [GRAPHS-1:0]                 carry_valid_g;
+  logic [GRAPHS-1:0][     POS_W-1:0] carry_pos_g;
+  logic [GRAPHS-1:0][    STEP_W-1:0] steps_g;
+  logic [GRAPHS-1:0][GROW_LANES-1:0] lane_fire_g;
+  logic [GRAPHS-1:0]                 peel_fire_g;
+  logic [GRAPHS-1:0]                 init_done_g;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_engine
     logic selected;
-    assign selected = graph_select == 1'(g);
+    assign selected                       = graph_select == 1'(g);
 
     // defect streams from the testbench
-    assign grow_defect_if[g].valid    = grow_valid && selected;
-    assign grow_defect_if[g].geometry = geometry;
+    assign grow_defect_if[g].valid        = grow_valid && selected;
+    assign grow_defect_if[g].geometry     = geometry;
     assign grow_defect_if[g].vertex.layer = vertex_layer;
     assign grow_defect_if[g].vertex.row   = vertex_row;
     assign grow_defect_if[g].vertex.k     = vertex_k;
     assign grow_defect_if[g].vertex.addr  = vertex_address;
-    assign grow_defect_if[g].empty    = stream_empty;
-    assign grow_defect_if[g].last     = stream_last;
-    assign grow_ready_g[g]            = grow_defect_if[g].ready;
-    assign grow_done_g[g]             = grow_defect_if[g].done;
+    assign grow_defect_if[g].empty        = stream_empty;
+    assign grow_defect_if[g].last         = stream_last;
+    assign grow_ready_g[g]                = grow_defect_if[g].ready;
+    assign grow_done_g[g]                 = grow_defect_if[g].done;
 
-    assign peel_defect_if[g].valid    = peel_valid && selected;
-    assign peel_defect_if[g].geometry = geometry;
+    assign peel_defect_if[g].valid        = peel_valid && selected;
+    assign peel_defect_if[g].geometry     = geometry;
     assign peel_defect_if[g].vertex.layer = vertex_layer;
     assign peel_defect_if[g].vertex.row   = vertex_row;
     assign peel_defect_if[g].vertex.k     = vertex_k;
     assign peel_defect_if[g].vertex.addr  = vertex_address;
-    assign peel_defect_if[g].empty    = stream_empty;
-    assign peel_defect_if[g].last     = stream_last;
-    assign peel_ready_g[g]            = peel_defect_if[g].ready;
-    assign peel_done_g[g]             = peel_defect_if[g].done;
+    assign peel_defect_if[g].empty        = stream_empty;
+    assign peel_defect_if[g].last         = stream_last;
+    assign peel_ready_g[g]                = peel_defect_if[g].ready;
+    assign peel_done_g[g]                 = peel_defect_if[g].done;
 
     // frame and window sides
-    assign correction_if[g].ready = correction_ready && selected;
-    assign correction_valid_g[g]  = correction_if[g].valid;
-    assign correction_layer_g[g]  = correction_if[g].layer;
-    assign correction_row_g[g]    = correction_if[g].qubit_row;
-    assign correction_col_g[g]    = correction_if[g].qubit_col;
-    assign final_layers_g[g]      = correction_if[g].final_layers;
-    assign correction_done_g[g]   = correction_if[g].done;
+    assign correction_if[g].ready         = correction_ready && selected;
+    assign correction_valid_g[g]          = correction_if[g].valid;
+    assign correction_layer_g[g]          = correction_if[g].layer;
+    assign correction_row_g[g]            = correction_if[g].qubit_row;
+    assign correction_col_g[g]            = correction_if[g].qubit_col;
+    assign final_layers_g[g]              = correction_if[g].final_layers;
+    assign correction_done_g[g]           = correction_if[g].done;
 
-    assign carry_if[g].ready = carry_ready && selected;
-    assign carry_valid_g[g]  = carry_if[g].valid;
-    assign carry_pos_g[g]    = carry_if[g].pos;
+    assign carry_if[g].ready              = carry_ready && selected;
+    assign carry_valid_g[g]               = carry_if[g].valid;
+    assign carry_pos_g[g]                 = carry_if[g].pos;
 
-    assign steps_g[g]     = edge_if[g].steps;
-    assign lane_fire_g[g] = uf_if[g].lane_valid[0] && uf_if[g].lane_ready[0];
-    assign peel_fire_g[g] = uf_if[g].peel_valid && uf_if[g].peel_ready;
-    assign init_done_g[g] = uf_if[g].init_done;
+    assign steps_g[g]                     = edge_if[g].steps;
+    assign lane_fire_g[g]                 = uf_if[g].lane_valid & uf_if[g].lane_ready;
+    assign peel_fire_g[g]                 = uf_if[g].peel_valid && uf_if[g].peel_ready;
+    assign init_done_g[g]                 = uf_if[g].init_done;
 
     cq_graph #(
-      .GRAPH (cq_graph_e'(g))
+        .GRAPH(cq_graph_e'(g))
     ) u_graph (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .bank_if  (bank_if.user),
-      .graph_if (graph_if[g].graph)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .bank_if (bank_if.user),
+        .graph_if(graph_if[g].graph)
     );
 
     cq_uf u_uf (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .uf_if (uf_if[g].uf)
+        .clk  (clk),
+        .rst_n(rst_n),
+        .uf_if(uf_if[g].uf)
     );
 
     cq_grow #(
-      .GRAPH (cq_graph_e'(g))
+        .GRAPH(cq_graph_e'(g))
     ) u_grow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .defect_if (grow_defect_if[g].engine),
-      .graph_if  (graph_if[g].grow),
-      .uf_if     (uf_if[g].grow),
-      .edge_if   (edge_if[g].grow)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .defect_if(grow_defect_if[g].engine),
+        .graph_if (graph_if[g].grow),
+        .uf_if    (uf_if[g].grow),
+        .edge_if  (edge_if[g].grow)
     );
 
     cq_peel #(
-      .GRAPH (cq_graph_e'(g))
+        .GRAPH(cq_graph_e'(g))
     ) u_peel (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .defect_if     (peel_defect_if[g].engine),
-      .graph_if      (graph_if[g].peel),
-      .uf_if         (uf_if[g].peel),
-      .edge_if       (edge_if[g].peel),
-      .correction_if (correction_if[g].peel),
-      .carry_if      (carry_if[g].peel)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .defect_if    (peel_defect_if[g].engine),
+        .graph_if     (graph_if[g].peel),
+        .uf_if        (uf_if[g].peel),
+        .edge_if      (edge_if[g].peel),
+        .correction_if(correction_if[g].peel),
+        .carry_if     (carry_if[g].peel)
     );
   end
 
