@@ -5,7 +5,8 @@
 """Draw and run one-line RTL mutants.
 
 draw  picks lines once with shuf, half in control logic, and appends rows to
-      the table. Existing rows are never changed.
+      the table, optionally from named files only. Existing rows are never
+      changed.
 run   applies each enabled row to a copy of rtl/ and runs its test there.
 """
 
@@ -61,11 +62,13 @@ def mutate(text):
     return None
 
 
-def candidates():
+def candidates(only=None):
     rows = []
     unit_dir = os.path.join(ROOT, "rtl", "units")
     for name in sorted(os.listdir(unit_dir)):
         if not name.endswith(".sv"):
+            continue
+        if only and not any(name.startswith(prefix) for prefix in only):
             continue
         path = os.path.join("rtl", "units", name)
         with open(os.path.join(ROOT, path)) as handle:
@@ -116,7 +119,7 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(args.only) if (c[0], str(c[1])) not in taken]
     keys = {f"{path}:{number}": (path, number, code, kind) for path, number, code, kind in pool}
     control = shuffled([k for k, v in keys.items() if v[3] == "control"], args.seed)
     data = shuffled([k for k, v in keys.items() if v[3] == "data"], args.seed + 1)
@@ -143,8 +146,13 @@ def apply(row, target):
     with open(path) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
+    # Edits above a row move its line, so a line found once elsewhere in the
+    # file is still the row's line
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        found = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(found) != 1:
+            return False
+        index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
@@ -187,6 +195,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("--only", nargs="*", help="file name prefixes under rtl/units")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
