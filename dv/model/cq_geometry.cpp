@@ -89,29 +89,30 @@ Bank Bank::make_default(int max_distance) {
 int Bank::validate() const {
   Sizes sizes(max_distance);
 
-  if ((distance & 1) == 0 || distance < 3 || distance > max_distance) return 1;
-  if (window == 0 || window > max_distance) return 2;
+  if ((distance & 1) == 0 || distance < 3 || distance > max_distance) return REJECT_DISTANCE;
+  if (window == 0 || window > max_distance) return REJECT_WINDOW;
+  if (window < SUSTAIN_WINDOW_MIN[distance]) return REJECT_SUSTAIN;
 
   for (int graph = 0; graph < 2; graph++)
     for (int pos = 0; pos < sizes.stab_max; pos++) {
       if (pos_present(sizes, graph, distance, pos)) continue;
-      if (dead_stab[graph][pos] || valid_act[graph][pos] || valid_prep[graph][pos]) return 3;
+      if (dead_stab[graph][pos] || valid_act[graph][pos] || valid_prep[graph][pos]) return REJECT_MASK;
     }
 
   for (int n = 0; n < sizes.qubit_max; n++) {
     int row = n / max_distance;
     int col = n % max_distance;
     if (row < distance && col < distance) continue;
-    if (dead_qubit[n]) return 3;
+    if (dead_qubit[n]) return REJECT_MASK;
   }
 
   for (int n = 0; n < sizes.qubit_max; n++) {
     int row = n / max_distance;
     int col = n % max_distance;
     if (row < distance && col < distance) continue;
-    if (cut[XFRAME][n] || cut[ZFRAME][n]) return 4;
+    if (cut[XFRAME][n] || cut[ZFRAME][n]) return REJECT_CUT;
   }
-  return 0;
+  return REJECT_NONE;
 }
 
 // -----------------------------------------------------------------------------

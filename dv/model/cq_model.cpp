@@ -41,17 +41,6 @@ constexpr uint32_t WINDOW_SIZE       = 0x400;
 
 enum ArmState { ARM_IDLE = 0, ARM_VALIDATING = 1, ARM_PENDING = 2 };
 
-enum Reason {
-  REJECT_NONE     = 0,
-  REJECT_DISTANCE = 1,
-  REJECT_WINDOW   = 2,
-  REJECT_MASK     = 3,
-  REJECT_CUT      = 4,
-  REJECT_PENDING  = 5,
-  REJECT_LATE     = 6,
-  REJECT_BUSY     = 7
-};
-
 enum ErrBit {
   ERR_OVERRUN      = 0,
   ERR_GAP          = 1,

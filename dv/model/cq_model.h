@@ -30,6 +30,22 @@ constexpr int GRAPH_Z = 1;
 constexpr int XFRAME  = 0;
 constexpr int ZFRAME  = 1;
 
+// Smallest window, by distance, that sustains one round per 96 cycles. The
+// table is provisional.
+constexpr int SUSTAIN_WINDOW_MIN[LARGEST_DISTANCE + 1] = {
+    0, 0, 0, 3, 0, 3, 0, 3, 0, 3, 0, 4, 0, 4, 0, 5, 0, 5};
+
+// Rejection reason codes of ARM_STATUS
+constexpr int REJECT_NONE     = 0;
+constexpr int REJECT_DISTANCE = 1;
+constexpr int REJECT_WINDOW   = 2;
+constexpr int REJECT_MASK     = 3;
+constexpr int REJECT_CUT      = 4;
+constexpr int REJECT_PENDING  = 5;
+constexpr int REJECT_LATE     = 6;
+constexpr int REJECT_BUSY     = 7;
+constexpr int REJECT_SUSTAIN  = 8;
+
 // Sizes of one build, derived from its MAX_DISTANCE
 struct Sizes {
   int max_distance = LARGEST_DISTANCE;
@@ -78,7 +94,8 @@ struct Bank {
   // Reset default of a build
   static Bank make_default(int max_distance);
 
-  // Validation reason code, 0 when valid (PENDING, LATE and BUSY excluded)
+  // Validation reason code, REJECT_NONE when valid (PENDING, LATE and BUSY
+  // excluded)
   int validate() const;
 };
 

@@ -133,6 +133,40 @@ void test_default_bank() {
   }
 }
 
+// Windows below the sustained range are rejected after the window range check
+// and before the mask and cut checks
+void test_sustain_window() {
+  for (int max_distance : {5, 17}) {
+    const Sizes sizes(max_distance);
+    for (int d = 3; d <= max_distance; d += 2) {
+      const int low = SUSTAIN_WINDOW_MIN[d];
+      EXPECT(low >= 1 && low <= d);
+      for (int w = 1; w <= max_distance; w++) {
+        Bank bank = bank_at(max_distance, d, w);
+        EXPECT_EQ(bank.validate(), w < low ? REJECT_SUSTAIN : REJECT_NONE);
+      }
+      EXPECT_EQ(bank_at(max_distance, d, d).validate(), REJECT_NONE);
+
+      Bank masked = bank_at(max_distance, d, low - 1);
+      for (int pos = 0; pos < sizes.stab_max; pos++)
+        if (!pos_present(sizes, GRAPH_X, d, pos)) masked.valid_act[GRAPH_X][pos] = true;
+      EXPECT_EQ(masked.validate(), low > 1 ? REJECT_SUSTAIN : REJECT_WINDOW);
+      masked.window = 0;
+      EXPECT_EQ(masked.validate(), REJECT_WINDOW);
+      masked.distance = d + 1;
+      masked.window   = 1;
+      EXPECT_EQ(masked.validate(), REJECT_DISTANCE);
+    }
+  }
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[3], 3);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[9], 3);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[11], 4);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[13], 4);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[15], 5);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[17], 5);
+}
+
+
 // -----------------------------------------------------------------------------
 // Hand-worked decodes at d = 3
 // -----------------------------------------------------------------------------
@@ -361,6 +395,22 @@ struct Bench {
     while (model.outstanding() > 0) model.record_retired(++cycle);
   }
 };
+
+// An arm below the sustained range is rejected after validation with reason 8
+// in ARM_STATUS and the REJECT error, and the reset bank stays active
+void test_sustain_reject() {
+  Bench bench(5);
+  bench.write(0x400, 3u | (2u << 8));
+  bench.write(0x00C, 10);
+  bench.write(0x008, 1);
+  bench.cycle += 8;
+  const uint32_t status = bench.read(0x010).rdata;
+  EXPECT_EQ(status & 3u, 0u);
+  EXPECT_EQ((status >> 4) & 0xFu, static_cast<uint32_t>(REJECT_SUSTAIN));
+  EXPECT_EQ((status >> 8) & 1u, 0u);
+  bench.cycle += 8;
+  EXPECT_EQ(bench.read(0x020).rdata & (1u << 4), 1u << 4);
+}
 
 void test_registers() {
   Bench bench(5);
@@ -612,7 +662,7 @@ StreamStats run_stream(int max_distance, int distance, int window, double p, int
 }
 
 void test_stream_ground_truth() {
-  for (int window : {1, 3, 5}) {
+  for (int window : {3, 4, 5}) {
     for (uint64_t seed = 1; seed <= 20; seed++) {
       StreamStats stats = run_stream(5, 5, window, 0.004, 60, seed);
       EXPECT_EQ(stats.residual_syndrome, 0);
@@ -832,8 +882,8 @@ void test_plan_epochs() {
     Plan plan;
     plan.seed     = seed;
     plan.rounds   = 70;
-    plan.window   = 2;
-    plan.switches = {{9, 4}, {23, 1}, {40, 5}, {52, 3}};
+    plan.window   = 3;
+    plan.switches = {{9, 4}, {23, 3}, {40, 5}, {52, 3}};
     PlanResult result = run_plan(plan);
     EXPECT_EQ(result.records, plan.rounds);
     EXPECT_EQ(result.residual, 0);
@@ -848,7 +898,7 @@ void test_plan_segments() {
     plan.rounds = 80;
     plan.window = 3;
     plan.finals = {0, 5, 6, 17, 40};
-    plan.switches = {{20, 2}, {41, 4}};
+    plan.switches = {{20, 5}, {41, 4}};
     PlanResult result = run_plan(plan);
     EXPECT_EQ(result.records, plan.rounds);
     EXPECT_EQ(result.segments, 6);
@@ -879,10 +929,10 @@ void test_plan_holes() {
     plan.seed   = seed;
     plan.p      = 0.03;
     plan.rounds = 60;
-    plan.window = 2;
+    plan.window = 3;
     plan.drops  = {5, 6, 13, 30, 31, 32, 44, 50};
     plan.finals = {31};
-    plan.switches = {{50, 3}};
+    plan.switches = {{50, 4}};
     PlanResult result = run_plan(plan);
     EXPECT_EQ(result.records, plan.rounds);
     if (result.flag_errors) throw Failure(result.first_flag_error);
@@ -908,6 +958,8 @@ int main() {
   const Case cases[] = {
       {"geometry_counts", test_geometry_counts},
       {"default_bank", test_default_bank},
+      {"sustain_window", test_sustain_window},
+      {"sustain_reject", test_sustain_reject},
       {"single_defect_to_boundary", test_single_defect_to_boundary},
       {"pair_in_one_step", test_pair_in_one_step},
       {"z_graph_boundary", test_z_graph_boundary},
