@@ -156,6 +156,9 @@ MEAS_LOGS      := $(BUILD_MEAS)/logs
 MEAS_MODEL_LIB := $(BUILD_MEAS)/model/libcqmodel.a
 MEAS_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# Bound into cq_top in the measurement builds only, for the latency parts
+MEAS_PROBE := $(TB_DIR)/cq_latency_probe.sv
+
 .PHONY: throughput latency accuracy reconfig build-meas build-meas-d5 build-meas-d17 meas-model-lib
 
 build-meas: build-meas-d5 build-meas-d17
@@ -170,9 +173,9 @@ meas-model-lib: FORCE
 $(MEAS_MODEL_LIB): meas-model-lib
 
 define meas_build
-$(1)/Vcq_top__ALL.a: $(RTL_FILES)
+$(1)/Vcq_top__ALL.a: $(RTL_FILES) $(MEAS_PROBE)
 	mkdir -p $(1)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f $(MEAS_PROBE) --Mdir $(1)
 	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
 
 $(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MEAS_MODEL_LIB)
@@ -221,13 +224,34 @@ latency: build-meas-d17
 	    met = value[rank] <= 600 && NR >= 10000; \
 	    printf "latency over both halves: mean %.1f, max %d cycles\n", sum / NR, value[NR]; \
 	    printf "latency 99.9th percentile: %d cycles over %d windows (target 600 cycles over at least 10000 windows)%s\n", \
-	      value[rank], NR, met ? "" : ", MISSED" }'
+	      value[rank], NR, met ? "" : ", MISSED" }' || exit 1; \
+	for part in 2:dispatch 3:growth 4:peeling 5:record_output; do \
+	  column=$${part%%:*}; name=$${part#*:}; \
+	  cut -d' ' -f$$column $(MEAS_LOGS)/latency_d17_part1.samples $(MEAS_LOGS)/latency_d17_part2.samples | sort -n | \
+	    awk -v name="$$name" ' \
+	      { value[NR] = $$1 } \
+	      END { \
+	        if (NR == 0) exit 1; \
+	        rank = int(0.999 * NR); if (rank < 0.999 * NR) rank++; \
+	        gsub("_", " ", name); \
+	        printf "latency %s over both halves: median %d, 99.9th percentile %d cycles\n", \
+	          name, value[int((NR + 1) / 2)], value[rank] }' || exit 1; \
+	done
 
 accuracy: build-meas-d17
 	$(call measure,d17,accuracy_model)
 	$(call measure,d17,accuracy_d9)
 	$(call measure,d17,accuracy_d13)
 
-reconfig: build-meas-d5
-	$(call measure,d5,window_sweep_d5)
-	$(call measure,d5,reconfig_d5)
+# Every run goes ahead when an earlier one fails, and the target fails after
+# the last. reconfig_d17 takes about RECONFIG_D17_TIME on two cores.
+reconfig: build-meas-d5 build-meas-d17
+	@mkdir -p $(MEAS_LOGS)
+	@failed=""; \
+	for run in d5:window_sweep_d5 d5:reconfig_d5 d17:reconfig_d17; do \
+	  build=$${run%%:*}; name=$${run#*:}; \
+	  { $(BUILD_MEAS)/$$build/Vcq_top +test=$$name $(MEAS_RUN_FLAGS) 2>&1; echo $$? > $(MEAS_LOGS)/$$name.status; } \
+	    | tee $(MEAS_LOGS)/$$name.log; \
+	  [ "$$(cat $(MEAS_LOGS)/$$name.status)" = 0 ] || failed="$$failed $$name"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "reconfig failed:$$failed"; exit 1; fi

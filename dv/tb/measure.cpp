@@ -17,6 +17,7 @@
 
 #include "cq_regs.h"
 #include "harness.h"
+#include "stall.h"
 
 namespace tb {
 namespace {
@@ -27,10 +28,14 @@ constexpr double OPERATING_RATE = 0.003;
 // Bound on memory initialization after reset at full size
 constexpr uint64_t INIT_CYCLES = 8000;
 
-// Smallest window, by distance, that keeps up with one round per 96 cycles at
-// OPERATING_RATE with random weight classes, from window_sweep_d5. Window 1
-// keeps up only with every class 0.
-constexpr int SUSTAINED_WINDOW[6] = {0, 0, 0, 2, 0, 2};
+// Decode events reported by cq_latency_probe, by graph, in decode order
+struct DecodeEvents {
+  const Harness* harness = nullptr;
+  std::vector<uint64_t> dispatched[2];
+  std::vector<uint64_t> grown[2];
+  std::vector<uint64_t> peeled[2];
+};
+DecodeEvents decode_events;
 
 // -----------------------------------------------------------------------------
 // Common steps
@@ -238,15 +243,43 @@ void throughput_d17(Harness& h) {
 // counted apart, because they commit up to twice as many rounds. The run comes
 // in two parts with their own noise, so that both fit side by side; each part
 // writes its samples to the file named by CQ_LATENCY_SAMPLES, if set.
+//
+// Each sample is split at the first defect beat of its decode on either graph
+// (dispatch), the later grow done of the two graphs (growth) and the later
+// peel done (peeling). The record part is negative when the last record
+// leaves before peeling ends.
+int64_t percentile(std::vector<int64_t> values, double share) {
+  std::sort(values.begin(), values.end());
+  const size_t rank = static_cast<size_t>(std::ceil(share * static_cast<double>(values.size())));
+  return values[rank > 0 ? rank - 1 : 0];
+}
+
+int64_t median(std::vector<int64_t> values) {
+  std::sort(values.begin(), values.end());
+  return values[(values.size() - 1) / 2];
+}
+
 void latency_d17(Harness& h, int part) {
+  decode_events = DecodeEvents();
+  decode_events.harness = &h;
   start(h);
   Noise noise(h.patch, 4172 + static_cast<uint64_t>(part));
   noise.set_rates(0.001, 0.001);
   noise.set_junk(true);
 
+  struct Waiting {
+    uint64_t accepted = 0;
+    uint64_t decode = 0;
+    bool closure = false;
+  };
+  struct Sample {
+    uint64_t accepted = 0;
+    uint64_t decode = 0;
+    uint64_t last_beat = 0;
+  };
   std::map<uint32_t, uint64_t> accepted;
-  std::map<uint32_t, std::pair<uint64_t, bool>> waiting;
-  std::vector<uint64_t> samples;
+  std::map<uint32_t, Waiting> waiting;
+  std::vector<Sample> samples;
   std::vector<uint64_t> closure_samples;
 
   const auto last_beat = h.source.on_last_beat;
@@ -262,14 +295,15 @@ void latency_d17(Harness& h, int part) {
     const uint32_t commit_round = decode.rounds[static_cast<size_t>(decode.geometry.commit_layers - 1)];
     auto found = accepted.find(last_round);
     if (found == accepted.end()) h.fail("decode of a round never accepted");
-    waiting[commit_round] = {found->second, decode.geometry.closure};
+    waiting[commit_round] = Waiting{found->second, decode.index, decode.geometry.closure};
     accepted.erase(accepted.begin(), accepted.lower_bound(decode.rounds.front()));
   };
   const auto record = h.sink.on_record;
   h.sink.on_record = [&, record](const SinkRecord& sink_record) {
     auto found = waiting.find(record_round(sink_record));
     if (found != waiting.end()) {
-      (found->second.second ? closure_samples : samples).push_back(sink_record.last_cycle - found->second.first);
+      if (found->second.closure) closure_samples.push_back(sink_record.last_cycle - found->second.accepted);
+      else samples.push_back(Sample{found->second.accepted, found->second.decode, sink_record.last_cycle});
       waiting.erase(found);
     }
     record(sink_record);
@@ -293,14 +327,50 @@ void latency_d17(Harness& h, int part) {
   const uint32_t worst_register = h.read(CQ_REG_WORST_LATENCY);
   if (samples.empty()) h.fail("no window was measured");
 
+  // decode events of the probe, one of each per graph and decode; the done
+  // pulses of the last decode can follow its last record
+  const uint64_t decodes = h.decodes_checked() / 2;
+  h.run_until([&] {
+    for (int graph = 0; graph < 2; graph++)
+      if (decode_events.grown[graph].size() < decodes || decode_events.peeled[graph].size() < decodes) return false;
+    return true;
+  }, 100000, "done pulses of the last decode");
+  for (int graph = 0; graph < 2; graph++) {
+    if (decode_events.dispatched[graph].size() != decodes || decode_events.grown[graph].size() != decodes ||
+        decode_events.peeled[graph].size() != decodes)
+      h.fail("probe of graph " + std::to_string(graph) + " saw " +
+             std::to_string(decode_events.dispatched[graph].size()) + " dispatches, " +
+             std::to_string(decode_events.grown[graph].size()) + " grow and " +
+             std::to_string(decode_events.peeled[graph].size()) + " peel done pulses for " + std::to_string(decodes) +
+             " decodes of the model");
+  }
+
+  std::vector<uint64_t> totals;
+  std::vector<int64_t> parts[4];
+  for (const Sample& sample : samples) {
+    const size_t k = static_cast<size_t>(sample.decode);
+    const uint64_t dispatch = std::min(decode_events.dispatched[0][k], decode_events.dispatched[1][k]);
+    const uint64_t grown = std::max(decode_events.grown[0][k], decode_events.grown[1][k]);
+    const uint64_t peeled = std::max(decode_events.peeled[0][k], decode_events.peeled[1][k]);
+    totals.push_back(sample.last_beat - sample.accepted);
+    parts[0].push_back(static_cast<int64_t>(dispatch) - static_cast<int64_t>(sample.accepted));
+    parts[1].push_back(static_cast<int64_t>(grown) - static_cast<int64_t>(dispatch));
+    parts[2].push_back(static_cast<int64_t>(peeled) - static_cast<int64_t>(grown));
+    parts[3].push_back(static_cast<int64_t>(sample.last_beat) - static_cast<int64_t>(peeled));
+  }
+
   if (const char* path = std::getenv("CQ_LATENCY_SAMPLES")) {
     FILE* file = std::fopen(path, "w");
     if (!file) h.fail(std::string("cannot write ") + path);
-    for (uint64_t sample : samples) std::fprintf(file, "%llu\n", static_cast<unsigned long long>(sample));
+    for (size_t i = 0; i < totals.size(); i++) {
+      std::fprintf(file, "%llu %lld %lld %lld %lld\n", static_cast<unsigned long long>(totals[i]),
+                   static_cast<long long>(parts[0][i]), static_cast<long long>(parts[1][i]),
+                   static_cast<long long>(parts[2][i]), static_cast<long long>(parts[3][i]));
+    }
     std::fclose(file);
   }
 
-  std::vector<uint64_t> sorted = samples;
+  std::vector<uint64_t> sorted = totals;
   std::sort(sorted.begin(), sorted.end());
   const size_t rank = static_cast<size_t>(std::ceil(0.999 * static_cast<double>(sorted.size()))) - 1;
   double sum = 0.0;
@@ -313,6 +383,12 @@ void latency_d17(Harness& h, int part) {
               part, static_cast<unsigned long long>(rounds), sorted.size(), sum / static_cast<double>(sorted.size()),
               static_cast<unsigned long long>(sorted[rank]), static_cast<unsigned long long>(sorted.back()),
               closure_samples.size(), static_cast<unsigned long long>(closure_worst), worst_register);
+  static const char* names[4] = {"dispatch", "growth", "peeling", "record output"};
+  for (int i = 0; i < 4; i++) {
+    std::printf("latency part %d, %s: median %lld, 99.9th percentile %lld cycles\n", part, names[i],
+                static_cast<long long>(median(parts[i])), static_cast<long long>(percentile(parts[i], 0.999)));
+  }
+  decode_events.harness = nullptr;
 }
 
 void latency_d17_part1(Harness& h) { latency_d17(h, 1); }
@@ -449,15 +525,16 @@ void accuracy_d13(Harness& h) { rtl_accuracy(h, 13); }
 // -----------------------------------------------------------------------------
 // Reconfiguration
 // -----------------------------------------------------------------------------
-// Steady streams at every window of distances 3 and 5, TREADY high, first
-// with every weight class 0 and then with random classes as the
-// reconfiguration run draws them, to find the windows that keep up
+// Steady streams at every accepted window of distances 3 and 5, TREADY high,
+// first with every weight class 0 and then with random classes as the
+// reconfiguration run draws them. Windows below the sustained range are
+// rejected, so they are not armed here.
 void window_sweep_d5(Harness& h) {
   allow_drops(h);
   const int rounds = static_cast<int>(setting("CQ_SWEEP_ROUNDS", 1000));
   for (bool random_classes : {false, true}) {
     for (int distance : {3, 5}) {
-      for (int window = 1; window <= distance; window++) {
+      for (int window = SUSTAIN_WINDOW_MIN[distance]; window <= distance; window++) {
         start(h);
         Noise noise(h.patch, 4200 + static_cast<uint64_t>(10 * distance + window));
         noise.set_rates(OPERATING_RATE, OPERATING_RATE);
@@ -489,85 +566,15 @@ void window_sweep_d5(Harness& h) {
   }
 }
 
-// Random banks armed under traffic with random TREADY. Every record is held
-// to the output stall bound: from the cycle its window became decodable to its
-// last beat, less the cycles with TREADY low, against 2w rounds of its epoch,
-// or of the closed epoch when that is longer for the first window after a
-// closure.
+// Random banks armed under traffic with random TREADY, every record held to
+// the output stall bound
 void reconfig_d5(Harness& h) {
   start(h);
   h.check_syndrome = false;
   Noise noise(h.patch, 4300);
   noise.set_rates(OPERATING_RATE, OPERATING_RATE);
   noise.set_junk(true);
-
-  uint64_t low_cycles = 0;
-  h.on_cycle = [&] {
-    const bool low = h.random.chance(0.2);
-    h.sink.set_hold(low);
-    if (low) low_cycles++;
-  };
-
-  struct Window {
-    uint64_t decodable = 0;
-    uint64_t low_cycles = 0;
-    uint64_t bound = 0;
-    int window = 0;
-  };
-  std::map<uint32_t, Window> waiting;
-  int closed_window = 0;
-  const auto decoded = h.model.on_decode;
-  h.model.on_decode = [&, decoded](const cqm::Model::Decode& decode) {
-    decoded(decode);
-    if (decode.graph != GRAPH_X) return;
-    const int window = std::max(decode.bank.window, closed_window);
-    closed_window = decode.geometry.closure ? decode.bank.window : 0;
-    for (int t = 0; t < decode.geometry.commit_layers; t++) {
-      waiting[decode.rounds[static_cast<size_t>(t)]] =
-          Window{h.cycle(), low_cycles, static_cast<uint64_t>(2 * window * ROUND_CYCLES), decode.bank.window};
-    }
-  };
-
-  uint64_t checked = 0;
-  uint64_t over = 0;
-  uint64_t checked_by_window[6] = {};
-  uint64_t over_by_window[6] = {};
-  double worst_share = 0.0;
-  uint64_t worst_stall = 0;
-  uint64_t worst_bound = 0;
-  uint64_t misordered = 0;
-  uint64_t duplicated = 0;
-  std::set<uint32_t> seen;
-  bool have_last = false;
-  uint32_t last_round = 0;
-  const auto record = h.sink.on_record;
-  h.sink.on_record = [&, record](const SinkRecord& sink_record) {
-    const uint32_t round = record_round(sink_record);
-    if (have_last && static_cast<uint32_t>(round - last_round - 1) >= 0x7FFFFFFFu) misordered++;
-    if (!seen.insert(round).second) duplicated++;
-    have_last = true;
-    last_round = round;
-
-    auto found = waiting.find(round);
-    if (found != waiting.end()) {
-      const uint64_t stall = sink_record.last_cycle - found->second.decodable - (low_cycles - found->second.low_cycles);
-      const double share = static_cast<double>(stall) / static_cast<double>(found->second.bound);
-      if (share > worst_share) {
-        worst_share = share;
-        worst_stall = stall;
-        worst_bound = found->second.bound;
-      }
-      const int window = std::min(found->second.window, 5);
-      if (stall > found->second.bound) {
-        over++;
-        over_by_window[window]++;
-      }
-      checked++;
-      checked_by_window[window]++;
-      waiting.erase(found);
-    }
-    record(sink_record);
-  };
+  StallMeter meter(h, 0.2);
 
   const int changes = static_cast<int>(setting("CQ_RECONFIG_CHANGES", 200));
   int distance = h.patch.max_distance();
@@ -578,7 +585,7 @@ void reconfig_d5(Harness& h) {
   for (int change = 0; change < changes; change++) {
     wait_shadow_free(h, 100000);
     const int next_distance = h.random.chance(0.5) ? 3 : 5;
-    const int window = h.random.range(SUSTAINED_WINDOW[next_distance], next_distance);
+    const int window = h.random.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
     windows_used[next_distance][window]++;
     cqm::Bank bank = h.default_bank(next_distance, window);
     mask_activation(h, bank, distance);
@@ -609,12 +616,10 @@ void reconfig_d5(Harness& h) {
   }
   for (int i = 0; i < 20; i++) h.send_noisy(noise, round++, i == 19);
   h.drain(400000);
-  h.on_cycle = nullptr;
-  h.sink.set_hold(false);
 
   const uint32_t accepted = h.read(CQ_REG_CNT_ACCEPTED);
   const uint32_t epoch = h.read(CQ_REG_EPOCH) & CQ_EPOCH_NUMBER_MASK;
-  const uint64_t lost = accepted > seen.size() ? accepted - seen.size() : 0;
+  const uint64_t lost = accepted > meter.distinct() ? accepted - meter.distinct() : 0;
   if (static_cast<int>(epoch) != changes % 256) h.fail("EPOCH reads " + std::to_string(epoch) + " after every change");
 
   std::string used;
@@ -624,21 +629,230 @@ void reconfig_d5(Harness& h) {
       if (windows_used[d][w]) used += " " + std::to_string(w) + " (" + std::to_string(windows_used[d][w]) + ")";
   }
   std::printf("reconfiguration run: %d activations, %llu records, %llu cycles with TREADY low, %s\n", changes,
-              static_cast<unsigned long long>(seen.size()), static_cast<unsigned long long>(low_cycles), used.c_str());
+              static_cast<unsigned long long>(meter.distinct()), static_cast<unsigned long long>(meter.low_cycles()),
+              used.c_str());
   figure("lost, duplicated, misordered records",
-         std::to_string(lost) + ", " + std::to_string(duplicated) + ", " + std::to_string(misordered), "0, 0, 0",
-         lost + duplicated + misordered == 0);
-  std::string by_window;
-  for (int w = 1; w <= 5; w++) {
-    if (!checked_by_window[w]) continue;
-    by_window += (by_window.empty() ? "" : ", ") + std::string("w = ") + std::to_string(w) + " " +
-                 std::to_string(over_by_window[w]) + " of " + std::to_string(checked_by_window[w]);
-  }
-  std::printf("records over the stall bound by window of their epoch: %s\n", by_window.c_str());
+         std::to_string(lost) + ", " + std::to_string(meter.duplicated()) + ", " + std::to_string(meter.misordered()),
+         "0, 0, 0", lost + meter.duplicated() + meter.misordered() == 0);
+  std::printf("records over the stall bound by window of their epoch: %s\n", meter.by_window().c_str());
   figure("output stall over one window",
-         std::to_string(over) + " of " + std::to_string(checked) + " records, worst " + std::to_string(worst_stall) +
-             " of " + std::to_string(worst_bound) + " cycles",
-         "0", over == 0);
+         std::to_string(meter.over()) + " of " + std::to_string(meter.checked()) + " records, worst " + meter.worst(),
+         "0", meter.over() == 0);
+}
+
+// Full size, every odd distance, windows drawn from the accepted range, and
+// banks that fail every check mixed in. Each arm's outcome is read back and
+// compared with the plan.
+enum class Plan { ACTIVATE, PENDING, BUSY, DISARM, DISTANCE, WINDOW, SUSTAIN, MASK, CUT, LATE };
+
+void reconfig_d17(Harness& h) {
+  start(h);
+  allow_drops(h);
+  h.check_syndrome = false;
+  Noise noise(h.patch, 4310);
+  noise.set_rates(OPERATING_RATE, OPERATING_RATE);
+  noise.set_junk(true);
+  StallMeter meter(h, 0.2);
+
+  const int target = static_cast<int>(setting("CQ_RECONFIG_D17_CHANGES", 200));
+  const int max_distance = h.patch.max_distance();
+  std::map<int, int> activations;
+  std::map<uint32_t, int> rejections;
+  int arms = 0;
+  int disarms = 0;
+  int finals = 0;
+  int activated = 0;
+  int distance = max_distance;
+  uint32_t round = 1;
+  const auto begin = std::chrono::steady_clock::now();
+
+  auto send = [&](bool final) {
+    finals += final ? 1 : 0;
+    h.send_noisy(noise, round++, final);
+  };
+  auto arm_status = [&h] { return h.read(CQ_REG_ARM_STATUS); };
+  auto expect = [&](uint32_t reason, const std::string& what) {
+    const uint32_t status = arm_status();
+    const uint32_t seen = (status & CQ_ARM_STATUS_REASON_MASK) >> CQ_ARM_STATUS_REASON_SHIFT;
+    if (seen != reason)
+      h.fail(what + ": reason " + std::to_string(seen) + ", expected " + std::to_string(reason) + ", ARM_STATUS " +
+             std::to_string(status));
+    rejections[reason]++;
+  };
+
+  for (int i = 0; i < 12; i++) send(false);
+  while (activated < target) {
+    h.run_until([&h] { return h.source.idle(); }, 400000, "source idle");
+    wait_shadow_free(h, 4000000);
+
+    // plan of this arm
+    const double draw = h.random.unit();
+    Plan plan = Plan::ACTIVATE;
+    if (draw >= 0.62) {
+      static const Plan others[] = {Plan::PENDING, Plan::BUSY,   Plan::DISARM, Plan::DISTANCE, Plan::WINDOW,
+                                    Plan::SUSTAIN, Plan::MASK,   Plan::CUT,    Plan::LATE};
+      plan = others[h.random.below(9)];
+    }
+
+    // distance and bank
+    int next_distance = 3 + 2 * static_cast<int>(h.random.below(static_cast<uint32_t>((max_distance - 1) / 2)));
+    if ((plan == Plan::MASK || plan == Plan::CUT) && next_distance == max_distance) next_distance -= 2;
+    const int window = h.random.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
+    cqm::Bank bank = h.default_bank(next_distance, window);
+    mask_activation(h, bank, distance);
+    for (int graph = 0; graph < 2; graph++) {
+      for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
+      for (int pos = 0; pos < h.patch.stab_max(); pos++) {
+        bank.time_class[graph][pos] = h.random.below(4);
+        const bool present = h.patch.present(graph, next_distance, pos);
+        bank.dead_stab[graph][pos] = present && h.random.chance(0.03);
+        bank.valid_act[graph][pos] = bank.valid_act[graph][pos] && !h.random.chance(0.05);
+        bank.valid_prep[graph][pos] = present && !h.random.chance(0.05);
+      }
+    }
+    for (int row = 0; row < next_distance; row++) {
+      for (int col = 0; col < next_distance; col++) {
+        const int index = h.patch.fixed_index(row, col);
+        bank.dead_qubit[index] = h.random.chance(0.02);
+        bank.cut[0][index] = h.random.chance(0.3);
+        bank.cut[1][index] = h.random.chance(0.3);
+      }
+    }
+
+    // the fault of an invalid bank
+    switch (plan) {
+      case Plan::DISTANCE:
+        bank.distance = h.random.chance(0.5) ? 2 * h.random.range(0, 8) : h.random.range(max_distance + 1, 31);
+        break;
+      case Plan::WINDOW:
+        bank.window = h.random.chance(0.5) ? 0 : h.random.range(max_distance + 1, 31);
+        break;
+      case Plan::SUSTAIN:
+        bank.window = h.random.range(1, SUSTAIN_WINDOW_MIN[next_distance] - 1);
+        break;
+      case Plan::MASK: {
+        const int graph = static_cast<int>(h.random.below(2));
+        int pos = static_cast<int>(h.random.below(static_cast<uint32_t>(h.patch.stab_max())));
+        while (h.patch.present(graph, next_distance, pos)) pos = (pos + 1) % h.patch.stab_max();
+        const int which = static_cast<int>(h.random.below(3));
+        if (which == 0) bank.dead_stab[graph][pos] = true;
+        else if (which == 1) bank.valid_act[graph][pos] = true;
+        else bank.valid_prep[graph][pos] = true;
+        break;
+      }
+      case Plan::CUT:
+        bank.cut[h.random.below(2)][h.patch.fixed_index(next_distance, h.random.range(0, max_distance - 1))] = true;
+        break;
+      default:
+        break;
+    }
+
+    if (h.write_bank(bank) != 0) h.fail("shadow bank write met PSLVERR");
+    const bool late = plan == Plan::LATE;
+    const uint32_t switch_round = late ? round - 1 - h.random.below(3) : round + static_cast<uint32_t>(h.random.range(2, 20));
+    if (h.write(CQ_REG_ACT_ROUND, switch_round)) h.fail("ACT_ROUND write met PSLVERR");
+    if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+    h.wait(8);
+
+    arms++;
+    const std::string what = "arm " + std::to_string(arms) + " (d = " +
+                             std::to_string(bank.distance) + ", w = " + std::to_string(bank.window) + ")";
+    switch (plan) {
+      case Plan::DISTANCE: expect(CQ_REJECT_DISTANCE, what); continue;
+      case Plan::WINDOW:   expect(CQ_REJECT_WINDOW, what);   continue;
+      case Plan::SUSTAIN:  expect(CQ_REJECT_SUSTAIN, what);  continue;
+      case Plan::MASK:     expect(CQ_REJECT_MASK, what);     continue;
+      case Plan::CUT:      expect(CQ_REJECT_CUT, what);      continue;
+      default:             break;
+    }
+    const uint32_t armed = arm_status();
+    if (((armed & CQ_ARM_STATUS_STATE_MASK) >> CQ_ARM_STATUS_STATE_SHIFT) != CQ_ARM_PENDING)
+      h.fail(what + ": not PENDING, ARM_STATUS " + std::to_string(armed));
+
+    if (late) {
+      send(false);
+      h.run_until([&h] { return h.source.idle(); }, 400000, "round after a late arm");
+      h.wait(8);
+      expect(CQ_REJECT_LATE, what + " named a round already accepted");
+      continue;
+    }
+    if (plan == Plan::PENDING) {
+      if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("second CTRL.ARM write met PSLVERR");
+      h.wait(2);
+      expect(CQ_REJECT_PENDING, what + " armed twice");
+    }
+    if (plan == Plan::DISARM) {
+      if (h.write(CQ_REG_CTRL, CQ_CTRL_DISARM)) h.fail("CTRL.DISARM write met PSLVERR");
+      h.wait(2);
+      const uint32_t status = arm_status();
+      if (((status & CQ_ARM_STATUS_STATE_MASK) >> CQ_ARM_STATUS_STATE_SHIFT) != CQ_ARM_IDLE)
+        h.fail(what + ": still armed after CTRL.DISARM, ARM_STATUS " + std::to_string(status));
+      disarms++;
+      while (static_cast<int32_t>(round - switch_round) <= 2) send(h.random.chance(0.05));
+      continue;
+    }
+
+    // A BUSY arm is written in the cycles after the activation, while the
+    // epoch closure of the old bank is still undecoded. Its last round must
+    // not be a final readout, whose closure could leave no record owed.
+    const bool busy = plan == Plan::BUSY;
+    while (round != switch_round) send(!(busy && round + 1 == switch_round) && h.random.chance(0.05));
+    noise.set_distance(next_distance);
+    h.cuts = default_cuts(h.patch, next_distance);
+    send(false);
+    const int epoch_before = h.model.epoch();
+    h.run_until([&] { return h.model.epoch() != epoch_before; }, 400000, "activation");
+    if (busy) {
+      if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+      h.wait(2);
+      expect(CQ_REJECT_BUSY, what + " armed while the old bank owes records");
+    }
+    activations[next_distance]++;
+    activated++;
+    distance = next_distance;
+    const int after = h.random.range(1, 10);
+    for (int i = 0; i < after; i++) send(h.random.chance(0.05));
+    if (activated % 20 == 0) {
+      const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+      h.note(std::to_string(activated) + " activations, " + std::to_string(meter.distinct()) + " records, " +
+             format("%.0f s", seconds));
+      std::fflush(stdout);
+    }
+  }
+  for (int i = 0; i < 20; i++) send(i == 19);
+  h.drain(4000000);
+
+  const uint32_t accepted = h.read(CQ_REG_CNT_ACCEPTED);
+  const uint64_t lost = accepted > meter.distinct() ? accepted - meter.distinct() : 0;
+
+  std::string by_distance;
+  for (const auto& entry : activations)
+    by_distance += (by_distance.empty() ? "" : ", ") + std::string("d = ") + std::to_string(entry.first) + " " +
+                   std::to_string(entry.second);
+  static const char* reason_names[9] = {"NONE", "DISTANCE", "WINDOW", "MASK",   "CUT",
+                                        "PENDING", "LATE",  "BUSY",   "SUSTAIN"};
+  std::string by_reason;
+  for (const auto& entry : rejections)
+    by_reason += (by_reason.empty() ? "" : ", ") + std::string(reason_names[entry.first]) + " " +
+                 std::to_string(entry.second);
+  std::printf("activations by distance: %s (%d in all)\n", by_distance.c_str(), activated);
+  std::printf("rejections by reason: %s\n", by_reason.c_str());
+  std::printf("disarms %d, final readouts %d, records %llu (%llu with HOLE), cycles with TREADY low %llu\n", disarms,
+              finals, static_cast<unsigned long long>(meter.distinct()), static_cast<unsigned long long>(meter.holes()),
+              static_cast<unsigned long long>(meter.low_cycles()));
+  std::printf("records over the stall bound by window of their epoch: %s\n", meter.by_window().c_str());
+  figure("lost, duplicated, misordered records",
+         std::to_string(lost) + ", " + std::to_string(meter.duplicated()) + ", " + std::to_string(meter.misordered()),
+         "0, 0, 0", lost + meter.duplicated() + meter.misordered() == 0);
+  figure("output stall over one window",
+         std::to_string(meter.over()) + " of " + std::to_string(meter.checked()) + " records, worst " + meter.worst(),
+         "0", meter.over() == 0);
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  std::printf("reconfiguration run at d = 17: %.0f s\n", seconds);
+
+  if (lost + meter.duplicated() + meter.misordered() != 0) h.fail("records lost, duplicated or misordered");
+  if (rejections.size() != 8) h.fail("not every reason code was drawn, raise CQ_RECONFIG_D17_CHANGES");
+  meter.require_bound("reconfiguration at d = 17");
 }
 
 }  // namespace
@@ -653,8 +867,19 @@ const std::vector<TestCase>& measurement_list() {
       {"accuracy_d13",      17, 204, 2000000,       accuracy_d13},
       {"window_sweep_d5",   5,  205, 20000000,      window_sweep_d5},
       {"reconfig_d5",       5,  206, 40000000,      reconfig_d5},
+      {"reconfig_d17",      17, 208, 4000000000ULL, reconfig_d17},
   };
   return runs;
 }
 
 }  // namespace tb
+
+// Called by cq_latency_probe in the clock edge of the cycle being sampled
+extern "C" void cq_latency_event(int kind, int graph) {
+  tb::DecodeEvents& events = tb::decode_events;
+  if (!events.harness || graph < 0 || graph > 1) return;
+  const uint64_t cycle = events.harness->cycle();
+  if (kind == 0) events.dispatched[graph].push_back(cycle);
+  else if (kind == 1) events.grown[graph].push_back(cycle);
+  else events.peeled[graph].push_back(cycle);
+}

@@ -14,6 +14,7 @@
 #include "cq_regs.h"
 #include "harness.h"
 #include "measure.h"
+#include "stall.h"
 
 namespace tb {
 namespace {
@@ -51,6 +52,14 @@ void mask_activation(Harness& h, cqm::Bank& bank, int old_distance) {
     for (int pos = 0; pos < h.patch.stab_max(); pos++) {
       bank.valid_act[graph][pos] = h.patch.present(graph, bank.distance, pos) && h.patch.inside(graph, pos, smaller);
     }
+  }
+}
+
+// Random weight classes, so a record decoded under the wrong bank differs
+void random_classes(Harness& h, cqm::Bank& bank) {
+  for (int graph = 0; graph < 2; graph++) {
+    for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
+    for (int pos = 0; pos < h.patch.stab_max(); pos++) bank.time_class[graph][pos] = h.random.below(4);
   }
 }
 
@@ -195,7 +204,8 @@ void noisy_d5(Harness& h) {
   finish(h, 400000);
 }
 
-// Distance 3 with window 3, then window 1 from an activation in mid-patch
+// Distance 3 with window 3, then the smallest accepted window with random
+// weight classes from an activation in mid-patch
 void noisy_d3(Harness& h) {
   power_up(h);
   allow_drops(h);
@@ -213,7 +223,9 @@ void noisy_d3(Harness& h) {
   send_rounds(h, noise, round, 10);
 
   wait_shadow_free(h, 60000);
-  arm(h, h.default_bank(3, 1), round);
+  cqm::Bank smallest = h.default_bank(3, SUSTAIN_WINDOW_MIN[3]);
+  random_classes(h, smallest);
+  arm(h, smallest, round);
   for (int segment = 0; segment < 15; segment++) send_segment(h, noise, round, h.random.range(15, 40));
   finish(h, 400000);
 }
@@ -401,7 +413,7 @@ void corrupt_round_pending_d5(Harness& h) {
 
   wait_shadow_free(h, 60000);
   send_rounds(h, noise, round, 2);
-  arm(h, h.default_bank(5, 2), round + 12);
+  arm(h, h.default_bank(5, 4), round + 12);
   send_rounds(h, noise, round, 4);
   h.send(noisy_packet(h, noise, round ^ (1u << 20), false));
   round++;
@@ -464,7 +476,7 @@ void reconfig_distance_d5(Harness& h) {
 
   send_segment(h, noise, round, 25);
   send_rounds(h, noise, round, 20);
-  cqm::Bank small = h.default_bank(3, 2);
+  cqm::Bank small = h.default_bank(3, SUSTAIN_WINDOW_MIN[3]);
   mask_activation(h, small, 5);
   arm(h, small, round + 1);
   send_rounds(h, noise, round, 1);
@@ -517,7 +529,8 @@ void reconfig_random_d5(Harness& h) {
   for (int change = 0; change < 40; change++) {
     wait_shadow_free(h, 100000);
     const int next_distance = h.random.chance(0.5) ? 3 : 5;
-    cqm::Bank bank = h.default_bank(next_distance, h.random.range(1, h.patch.max_distance()));
+    cqm::Bank bank =
+        h.default_bank(next_distance, h.random.range(SUSTAIN_WINDOW_MIN[next_distance], h.patch.max_distance()));
     mask_activation(h, bank, distance);
     for (int graph = 0; graph < 2; graph++) {
       for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
@@ -794,14 +807,6 @@ void backpressure_pool_d5(Harness& h) {
 // -----------------------------------------------------------------------------
 // Activation, masks and overrun
 // -----------------------------------------------------------------------------
-// Random weight classes, so a record decoded under the wrong bank differs
-void random_classes(Harness& h, cqm::Bank& bank) {
-  for (int graph = 0; graph < 2; graph++) {
-    for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
-    for (int pos = 0; pos < h.patch.stab_max(); pos++) bank.time_class[graph][pos] = h.random.below(4);
-  }
-}
-
 // Every position present at a distance, as a packet bit mask
 std::vector<uint64_t> all_present(Harness& h, int distance) {
   std::vector<uint64_t> mask(h.patch.packet_beats(), 0);
@@ -1121,10 +1126,10 @@ void disarm_claim_d5(Harness& h) {
   h.on_packet_start = nullptr;
 
   // the disarmed bank is free again
-  cqm::Bank small = h.default_bank(3, 2);
+  cqm::Bank small = h.default_bank(3, 3);
   mask_activation(h, small, 5);
   if (h.write_bank(small) != 0) h.fail("rewrite of the disarmed bank met PSLVERR");
-  if (h.read(CQ_SHADOW_BASE + CQ_BANK_GEOMETRY) != 0x0203u) h.fail("disarmed bank did not take the rewrite");
+  if (h.read(CQ_SHADOW_BASE + CQ_BANK_GEOMETRY) != 0x0303u) h.fail("disarmed bank did not take the rewrite");
   if (h.write(CQ_REG_ACT_ROUND, round + 3)) h.fail("ACT_ROUND write met PSLVERR");
   if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
   send_rounds(h, noise, round, 3);
@@ -1255,7 +1260,7 @@ void reject_reasons_d5(Harness& h) {
 
   // activate, then arm the old bank while its records are held back
   h.sink.set_hold(true);
-  arm(h, h.default_bank(5, 2), round + 2);
+  arm(h, h.default_bank(5, 3), round + 2);
   send_rounds(h, noise, round, 6);
   h.run_until([&h] { return h.model.epoch() == 1; }, 20000, "activation of epoch 1");
   h.run_until([&h] { return h.source.idle(); }, 5000, "source idle");
@@ -1280,6 +1285,274 @@ void reject_reasons_d5(Harness& h) {
 
   send_segment(h, noise, round, 12);
   finish(h, 200000);
+}
+
+
+// -----------------------------------------------------------------------------
+// Sustained window range
+// -----------------------------------------------------------------------------
+uint32_t reason_of(uint32_t status) { return (status & CQ_ARM_STATUS_REASON_MASK) >> CQ_ARM_STATUS_REASON_SHIFT; }
+
+uint32_t state_of(uint32_t status) { return (status & CQ_ARM_STATUS_STATE_MASK) >> CQ_ARM_STATUS_STATE_SHIFT; }
+
+uint32_t epoch_number(Harness& h) { return h.read(CQ_REG_EPOCH) & CQ_EPOCH_NUMBER_MASK; }
+
+// Writes a bank and arms it, then expects the rejection with its reason
+void expect_rejected(Harness& h, const cqm::Bank& bank, uint32_t act_round, uint32_t reason, const std::string& what) {
+  if (h.write_bank(bank) != 0) h.fail(what + ": shadow bank write met PSLVERR");
+  if (h.write(CQ_REG_ACT_ROUND, act_round)) h.fail(what + ": ACT_ROUND write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail(what + ": CTRL.ARM write met PSLVERR");
+  h.wait(VALIDATE_WAIT);
+  const uint32_t status = h.read(CQ_REG_ARM_STATUS);
+  if (state_of(status) != CQ_ARM_IDLE || reason_of(status) != reason)
+    h.fail(what + ": ARM_STATUS state " + std::to_string(state_of(status)) + " reason " +
+           std::to_string(reason_of(status)) + ", expected IDLE with reason " + std::to_string(reason));
+  if (!(h.read(CQ_REG_ERR_STATUS) & CQ_ERR_REJECT)) h.fail(what + ": REJECT not set in ERR_STATUS");
+}
+
+// Banks below the sustained range of their distance are rejected with
+// SUSTAIN while the reset epoch runs on, and the order of the window checks
+// against the distance and mask checks holds
+void reject_sustain_d5(Harness& h) {
+  power_up(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 33);
+  noise.set_rates(0.01, 0.01);
+  noise.set_junk(true);
+  uint32_t round = 700;
+  send_rounds(h, noise, round, 8);
+
+  // below the range at distance 5 and 3
+  const int cases[3][2] = {{5, SUSTAIN_WINDOW_MIN[5] - 1}, {3, 1}, {3, SUSTAIN_WINDOW_MIN[3] - 1}};
+  for (const auto& entry : cases) {
+    cqm::Bank bank = h.default_bank(entry[0], entry[1]);
+    mask_activation(h, bank, 5);
+    random_classes(h, bank);
+    const std::string what = "d = " + std::to_string(entry[0]) + ", w = " + std::to_string(entry[1]);
+    expect_rejected(h, bank, round + 4, CQ_REJECT_SUSTAIN, what);
+    send_rounds(h, noise, round, 8);
+    h.run_until([&h] { return h.source.idle(); }, 5000, "rounds past the named round");
+    if (epoch_number(h) != 0) h.fail(what + ": a rejected bank switched the epoch");
+    if (!(h.read(CQ_REG_ERR_STATUS) & CQ_ERR_REJECT)) h.fail(what + ": REJECT did not stay set");
+    if (reason_of(h.read(CQ_REG_ARM_STATUS)) != CQ_REJECT_SUSTAIN) h.fail(what + ": reason did not stay");
+    if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_REJECT)) h.fail("ERR_STATUS write met PSLVERR");
+  }
+
+  // order of the checks: distance, window, sustained range, mask
+  int absent_pos = -1;
+  for (int pos = 0; pos < h.patch.stab_max() && absent_pos < 0; pos++)
+    if (!h.patch.present(GRAPH_X, 3, pos)) absent_pos = pos;
+  cqm::Bank masked = h.default_bank(3, SUSTAIN_WINDOW_MIN[3] - 1);
+  masked.valid_prep[GRAPH_X][absent_pos] = true;
+  expect_rejected(h, masked, round + 50, CQ_REJECT_SUSTAIN, "window below the range with a mask bit outside");
+  masked.window = 0;
+  expect_rejected(h, masked, round + 50, CQ_REJECT_WINDOW, "window 0 with a mask bit outside");
+  masked.distance = 4;
+  masked.window = 1;
+  expect_rejected(h, masked, round + 50, CQ_REJECT_DISTANCE, "distance 4 with window 1");
+  if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_ALL)) h.fail("ERR_STATUS write met PSLVERR");
+  h.wait(VALIDATE_WAIT);
+  if (h.read(CQ_REG_ERR_STATUS) & CQ_ERR_REJECT) h.fail("REJECT still set after its clearing write");
+
+  // the smallest window inside the range is taken
+  send_rounds(h, noise, round, 4);
+  cqm::Bank smallest = h.default_bank(5, SUSTAIN_WINDOW_MIN[5]);
+  random_classes(h, smallest);
+  arm(h, smallest, round + 3);
+  send_segment(h, noise, round, 25);
+  send_segment(h, noise, round, 20);
+  finish(h, 300000);
+  if (h.model.epoch() != 1) h.fail("bank at the smallest accepted window did not activate");
+}
+
+// Reconfigures into the smallest accepted window of a distance and back out,
+// with TREADY low in a fifth of the cycles and in half of them around every
+// switch, and holds every record to the stall bound. TREADY is never held
+// low for long, because a decode backlog built up behind a long hold is
+// worked off with TREADY high and would exceed the bound on any design.
+void stall_smallest_window(Harness& h, const std::vector<std::pair<int, int>>& epochs, uint64_t noise_seed,
+                           bool wait_for_memories) {
+  power_up(h);
+  if (wait_for_memories) {
+    h.wait(2 * 2 * h.patch.max_distance() * h.patch.stab_max());
+    h.set_next_slot(h.cycle());
+  }
+  allow_drops(h);
+  h.check_syndrome = false;
+  StallMeter meter(h, 0.2);
+  Noise noise(h.patch, noise_seed);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+  int distance = h.patch.max_distance();
+  uint32_t round = 100;
+
+  uint32_t slow_from = 0;
+  uint32_t slow_to = 0;
+  h.on_packet_start = [&](const Packet& packet) {
+    if (packet.round == slow_from) meter.set_low_chance(0.5);
+    if (packet.round == slow_to) meter.set_low_chance(0.2);
+  };
+
+  send_segment(h, noise, round, 20);
+  send_rounds(h, noise, round, 14);
+  for (const auto& epoch : epochs) {
+    wait_shadow_free(h, 400000);
+    cqm::Bank bank = h.default_bank(epoch.first, epoch.second);
+    mask_activation(h, bank, distance);
+    random_classes(h, bank);
+    const uint32_t switch_round = round + 4;
+    slow_from = round + 1;
+    slow_to = switch_round + 12;
+    arm(h, bank, switch_round);
+    send_rounds(h, noise, round, 4);
+    distance = epoch.first;
+    noise.set_distance(distance);
+    h.cuts = default_cuts(h.patch, distance);
+    send_rounds(h, noise, round, 3 * epoch.second + 5);
+    send_segment(h, noise, round, 30);
+    send_rounds(h, noise, round, 2 * epoch.second + 3);
+  }
+  send_segment(h, noise, round, 20);
+  finish(h, 2000000);
+  h.on_packet_start = nullptr;
+
+  h.note(std::to_string(meter.checked()) + " records measured, " + std::to_string(meter.holes()) +
+         " with HOLE, by window " + meter.by_window() + ", worst " + meter.worst());
+  if (h.model.epoch() != static_cast<int>(epochs.size())) h.fail("not every bank activated");
+  meter.require_bound("stall bound");
+}
+
+void stall_smallest_window_d3(Harness& h) {
+  const int smallest = SUSTAIN_WINDOW_MIN[3];
+  stall_smallest_window(h, {{3, smallest}, {5, SUSTAIN_WINDOW_MIN[5]}, {3, smallest}}, 34, false);
+}
+
+void stall_smallest_window_d17(Harness& h) {
+  stall_smallest_window(h, {{17, SUSTAIN_WINDOW_MIN[17]}}, 35, true);
+}
+
+// -----------------------------------------------------------------------------
+// Port timing
+// -----------------------------------------------------------------------------
+// ARM_STATUS read with its access phase one cycle before, in, and one cycle
+// after the first beat that claims the pending bank. The read must return the
+// value from before the claim or the one from after it, and the bank must
+// still activate.
+void arm_status_claim_d5(Harness& h) {
+  power_up(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 36);
+  noise.set_rates(0.01, 0.01);
+  uint32_t round = 1200;
+  send_rounds(h, noise, round, 10);
+
+  std::map<uint32_t, uint64_t> first_cycles;
+  h.on_packet_start = [&first_cycles](const Packet& packet) { first_cycles[packet.round] = packet.first_cycle; };
+
+  const int windows[3] = {4, 3, 5};
+  for (int offset = -1; offset <= 1; offset++) {
+    wait_shadow_free(h, 60000);
+    h.run_until([&h] { return h.source.idle() && h.apb.idle(); }, 5000, "source and APB idle");
+    const uint32_t epoch_before = epoch_number(h);
+    cqm::Bank bank = h.default_bank(5, windows[offset + 1]);
+    random_classes(h, bank);
+    arm(h, bank, round + 1);
+    h.run_until([&h] { return h.apb.idle(); }, 1000, "APB idle");
+
+    send_rounds(h, noise, round, 1);
+    Packet named = noisy_packet(h, noise, round++, false);
+    named.gaps[1] = 40;
+    h.send(named);
+    auto before = h.queue_read(CQ_REG_ARM_STATUS, named.not_before - 6);
+    auto at = h.queue_read(CQ_REG_ARM_STATUS, named.not_before + offset - 1);
+    auto after = h.queue_read(CQ_REG_ARM_STATUS, named.not_before + 12);
+    h.wait_transfer(after);
+    h.run_until([&] { return first_cycles.count(named.round) != 0; }, 5000, "first beat of the named round");
+    if (first_cycles[named.round] != named.not_before)
+      h.fail("named round started in cycle " + std::to_string(first_cycles[named.round]) + ", planned " +
+             std::to_string(named.not_before) + ", case not reached");
+
+    const std::string where = "read at offset " + std::to_string(offset);
+    if (state_of(before->rdata) != CQ_ARM_PENDING || (before->rdata & (CQ_ARM_STATUS_CLAIM | CQ_ARM_STATUS_DISARM_HELD)))
+      h.fail(where + ": ARM_STATUS " + std::to_string(before->rdata) + " before the claim, expected PENDING alone");
+    if (after->rdata != (before->rdata | CQ_ARM_STATUS_CLAIM))
+      h.fail(where + ": ARM_STATUS " + std::to_string(after->rdata) + " during the claim, expected " +
+             std::to_string(before->rdata | CQ_ARM_STATUS_CLAIM));
+    if (at->rdata != before->rdata && at->rdata != after->rdata)
+      h.fail(where + ": ARM_STATUS " + std::to_string(at->rdata) + " in the claim cycle, neither " +
+             std::to_string(before->rdata) + " before nor " + std::to_string(after->rdata) + " after the claim");
+    h.note(where + " completed " + std::to_string(static_cast<int64_t>(at->cycle - named.not_before)) +
+           " cycles from the first beat and read the value from " + (at->rdata == after->rdata ? "after" : "before") +
+           " the claim");
+
+    send_rounds(h, noise, round, 2);
+    h.run_until([&h] { return h.source.idle(); }, 5000, "rounds after the named round");
+    const uint32_t status = h.read(CQ_REG_ARM_STATUS);
+    if (epoch_number(h) != ((epoch_before + 1) & 0xFF)) h.fail(where + ": the claiming round did not activate the bank");
+    if (state_of(status) != CQ_ARM_IDLE || (status & CQ_ARM_STATUS_CLAIM))
+      h.fail(where + ": ARM_STATUS " + std::to_string(status) + " after the activation");
+  }
+
+  h.on_packet_start = nullptr;
+  send_segment(h, noise, round, 20);
+  finish(h, 200000);
+  if (h.model.epoch() != 3) h.fail("expected three activations");
+}
+
+// A stream at d = 17 and 0.3% noise whose first beat is taken in the first
+// cycle after reset, one round per 96 cycles, must lose no round while the
+// memories are initialized
+void start_after_reset_d17(Harness& h) {
+  allow_drops(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 37);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+
+  h.assert_reset(4);
+  h.step();
+  const uint64_t first_after = h.cycle() + 3;
+  h.set_next_slot(first_after);
+  bool first_beat_seen = false;
+  h.on_packet_start = [&](const Packet& packet) {
+    if (first_beat_seen) return;
+    first_beat_seen = true;
+    if (packet.first_cycle != first_after)
+      h.fail("first beat taken in cycle " + std::to_string(packet.first_cycle) + ", the first cycle after reset is " +
+             std::to_string(first_after));
+  };
+
+  uint32_t round = 1;
+  for (int segment = 0; segment < 4; segment++) send_segment(h, noise, round, 40);
+  h.run_until([&] { return first_beat_seen; }, 1000, "first beat after reset");
+  h.on_packet_start = nullptr;
+
+  uint32_t first_hole = 0;
+  uint32_t last_hole = 0;
+  const auto forward = h.sink.on_record;
+  h.sink.on_record = [&](const SinkRecord& record) {
+    const uint8_t status = static_cast<uint8_t>((record.beats[0] & CQ_RECORD_STATUS_MASK) >> CQ_RECORD_STATUS_SHIFT);
+    if (status & CQ_STATUS_HOLE) {
+      const uint32_t number = static_cast<uint32_t>(record.beats[0] & CQ_RECORD_ROUND_MASK);
+      if (first_hole == 0) first_hole = number;
+      last_hole = number;
+    }
+    forward(record);
+  };
+  h.drain(2000000);
+  h.sink.on_record = forward;
+  const uint32_t errors = h.read(CQ_REG_ERR_STATUS);
+  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  report(h);
+
+  if (h.scoreboard.holes() != 0)
+    h.fail(std::to_string(h.scoreboard.holes()) + " of " + std::to_string(round - 1) +
+           " rounds dropped, records with HOLE from round " + std::to_string(first_hole) + " to " +
+           std::to_string(last_hole) + ", CNT_DROPPED " + std::to_string(dropped));
+  if (errors & CQ_ERR_OVERRUN) h.fail("OVERRUN set with no record flagged as a hole");
+  if (dropped != 0) h.fail("CNT_DROPPED reads " + std::to_string(dropped));
 }
 
 }  // namespace
@@ -1310,6 +1583,11 @@ const std::vector<TestCase>& test_list() {
       {"disarm_claim_d5",          5,  122, 300000,  disarm_claim_d5},
       {"reconfig_distance_d17",    17, 123, 400000,  reconfig_distance_d17},
       {"reject_reasons_d5",        5,  124, 300000,  reject_reasons_d5},
+      {"reject_sustain_d5",        5,  125, 400000,  reject_sustain_d5},
+      {"stall_smallest_window_d3", 5,  126, 1500000, stall_smallest_window_d3},
+      {"arm_status_claim_d5",      5,  127, 300000,  arm_status_claim_d5},
+      {"stall_smallest_window_d17", 17, 128, 3000000, stall_smallest_window_d17},
+      {"start_after_reset_d17",    17, 129, 3000000, start_after_reset_d17},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
