@@ -85,8 +85,8 @@ also run in the coverage build.
        by the records.
    * - ``noisy_d3``
      - 5
-     - Distance 3 with window 3, then window 1 from an activation inside a
-       patch.
+     - Distance 3 with window 3, then the smallest accepted window with
+       random weight classes from an activation inside a patch.
    * - ``boundary_d3``
      - 5
      - One data error on every boundary qubit and measurement errors on
@@ -124,8 +124,9 @@ also run in the coverage build.
        holes end inside a patch and at a final readout.
    * - ``reconfig_random_d5``
      - 5
-     - Forty random banks armed under traffic, with random weight classes,
-       dead stabilizers and qubits, and some invalid banks.
+     - Forty random banks armed under traffic, with windows from the
+       accepted range, random weight classes, dead stabilizers and qubits,
+       and some invalid banks.
    * - ``locked_bank_d5``
      - 5
      - Refused writes to the pending bank, the active window and
@@ -168,6 +169,38 @@ also run in the coverage build.
      - 17
      - Distance 5 to 7 and back with measurement errors on plaquettes that
        keep, change or lose their reference.
+   * - ``reject_sustain_d5``
+     - 5
+     - Banks below the sustained range at distances 5 and 3 armed under
+       traffic. Each is rejected with SUSTAIN, the reason and REJECT stay
+       set and the epoch does not change. Then the order of the distance,
+       window, sustained range and mask checks, and the activation of the
+       smallest accepted window.
+   * - ``stall_smallest_window_d3``
+     - 5
+     - Reconfiguration into the smallest accepted window at distance 3, then
+       at 5 and at 3 again, with every record held to the stall bound.
+   * - ``arm_status_claim_d5``
+     - 5
+     - ``ARM_STATUS`` read with its access phase one cycle before, in and one
+       cycle after the first beat that claims the pending bank. The read
+       returns the value from before or from after the claim, and the bank
+       activates.
+   * - ``stall_smallest_window_d17``
+     - 17
+     - Reconfiguration from the reset bank into the smallest accepted window
+       at distance 17, with every record held to the stall bound.
+   * - ``start_after_reset_d17``
+     - 17
+     - Distance 17 at 0.3% noise with the first beat in the first cycle
+       after reset and one round per 96 cycles. No round may be dropped and
+       OVERRUN must stay clear.
+
+Both stall tests keep TREADY low in a fifth of the cycles, and in half of
+them from the round before each switch to twelve rounds after it. TREADY is
+never held low for long, because a decode backlog that builds up behind a
+long hold is worked off with TREADY high and would exceed the bound on any
+design.
 
 2.2 Engine tests
 ~~~~~~~~~~~~~~~~
@@ -249,8 +282,10 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - logical failure rate per round falls with distance
      - ``accuracy``
    * - Reconfiguration
-     - 200 random activations under traffic, windows drawn from the
-       sustained range
+     - 200 random activations under traffic at d = 3 and 5
+       (``reconfig_d5``), and 200 at every odd distance from 3 to 17 with
+       invalid banks of every reason code, disarms and final readouts
+       (``reconfig_d17``), windows drawn from the accepted range
      - no lost, repeated or misordered record, and no output stall longer
        than one window
      - ``reconfig``
@@ -260,9 +295,39 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - ``coverage``
 
 The output stall of a record is counted from its window becoming decodable
-to its last beat, without the cycles in which TREADY is low. One window is
-2w rounds of its epoch, or of the closed epoch for the first window after a
-closure when that is longer.
+to its last beat, without the cycles in which TREADY is low. A window is
+decodable when its last round is accepted, and an epoch closure when the
+first round of the next epoch is. One window is 2w rounds of 96 cycles of
+its epoch, or of the closed epoch for the first window after a closure when
+that is longer.
+
+``make latency`` also splits each sample of a normal window into the four
+parts below and prints their median and 99.9th percentile. The events are
+observed at the defect streams of ``cq_top`` by ``dv/tb/cq_latency_probe.sv``,
+which is bound in the measurement builds only.
+
+.. list-table:: Latency parts
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Ends at
+   * - dispatch
+     - the first defect beat of the window's decode on either graph
+   * - growth
+     - the later of the two graphs' grow ``done`` pulses
+   * - peeling
+     - the later of the two graphs' peel ``done`` pulses
+   * - record output
+     - the last beat of the records, which can come before peeling ends
+
+``reconfig_d17`` fails when a record is lost, duplicated or misordered, when
+a record exceeds the stall bound, when an arm ends with another reason than
+planned, or when a reason code was never drawn. It prints the activations by
+distance, the rejections by reason, the disarms, final readouts and records,
+and the records over the bound with the worst stall. It takes about four
+minutes and runs outside CI. The number of activations can be changed with
+``CQ_RECONFIG_D17_CHANGES``.
 
 4 Cover Points
 --------------
@@ -422,3 +487,57 @@ assertion proves unreachable. The reason names why the code cannot be
 reached. Code is never excluded because no test reaches it, because that
 is a missing test. A row that matches no coverage point fails the run, so
 rows are removed together with the code they cover.
+
+6 Arm Checks
+------------
+
+The model and the tests reject a bank whose window lies below the sustained
+range of its distance with reason code 8 (SUSTAIN). The smallest accepted
+window of each distance is given below. The table is provisional, and a
+window equal to the distance is always accepted.
+
+.. list-table:: Sustained window range
+   :header-rows: 1
+
+   * - Distance
+     - Smallest accepted window
+   * - 3, 5, 7, 9
+     - 3
+   * - 11, 13
+     - 4
+   * - 15, 17
+     - 5
+
+The validation checks are applied in the order below, and the first that
+fails sets the reason code. PENDING and BUSY are decided when ``CTRL.ARM``
+is written and LATE at a first beat, as in section 5.2 of the Chandalar-QEC
+Interface Specification, and the other codes keep their values.
+
+.. list-table:: Order of the validation checks
+   :header-rows: 1
+
+   * - Order
+     - Code
+     - Name
+     - Cause
+   * - 1
+     - 1
+     - DISTANCE
+     - distance even, below 3 or above ``MAX_DISTANCE``
+   * - 2
+     - 2
+     - WINDOW
+     - window 0 or above ``MAX_DISTANCE``
+   * - 3
+     - 8
+     - SUSTAIN
+     - window below the smallest accepted window of the distance
+   * - 4
+     - 3
+     - MASK
+     - a dead or reference-valid bit set for a position or qubit absent at
+       the distance
+   * - 5
+     - 4
+     - CUT
+     - a cut bit set for a qubit absent at the distance

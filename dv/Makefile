@@ -244,7 +244,7 @@ accuracy: build-meas-d17
 	$(call measure,d17,accuracy_d13)
 
 # Every run goes ahead when an earlier one fails, and the target fails after
-# the last. reconfig_d17 takes about RECONFIG_D17_TIME on two cores.
+# the last. reconfig_d17 takes about four minutes on one core.
 reconfig: build-meas-d5 build-meas-d17
 	@mkdir -p $(MEAS_LOGS)
 	@failed=""; \
