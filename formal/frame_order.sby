@@ -33,6 +33,7 @@ cq_commit_if.sv
 cq_correction_if.sv
 cq_record_if.sv
 cq_fifo.sv
+cq_sram_pkg.sv
 cq_sram_2p.sv
 cq_frame_store.sv
 cq_frame.sv
@@ -45,6 +46,7 @@ cq_frame_formal.sv
 ../rtl/if/cq_correction_if.sv
 ../rtl/if/cq_record_if.sv
 ../rtl/common/cq_fifo.sv
+../rtl/common/cq_sram_pkg.sv
 ../rtl/common/cq_sram_2p.sv
 ../rtl/units/cq_frame_store.sv
 ../rtl/units/cq_frame.sv

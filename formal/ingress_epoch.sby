@@ -38,6 +38,7 @@ cq_arm_if.sv
 cq_desc_if.sv
 cq_status_if.sv
 cq_fifo.sv
+cq_sram_pkg.sv
 cq_sram_2p.sv
 cq_ingress.sv
 cq_ingress_formal.sv
@@ -49,6 +50,7 @@ cq_ingress_formal.sv
 ../rtl/if/cq_desc_if.sv
 ../rtl/if/cq_status_if.sv
 ../rtl/common/cq_fifo.sv
+../rtl/common/cq_sram_pkg.sv
 ../rtl/common/cq_sram_2p.sv
 ../rtl/units/cq_ingress.sv
 cq_ingress_formal.sv

@@ -26,6 +26,7 @@ cq_pkg.sv
 cq_uf_pkg.sv
 cq_uf_if.sv
 cq_fifo.sv
+cq_sram_pkg.sv
 cq_sram_2p.sv
 cq_uf_bank.sv
 cq_uf_walker.sv
@@ -38,6 +39,7 @@ cq_uf_formal.sv
 ../rtl/units/cq_uf_pkg.sv
 ../rtl/if/cq_uf_if.sv
 ../rtl/common/cq_fifo.sv
+../rtl/common/cq_sram_pkg.sv
 ../rtl/common/cq_sram_2p.sv
 ../rtl/units/cq_uf_bank.sv
 ../rtl/units/cq_uf_walker.sv

@@ -15,79 +15,8 @@ module cq_sram_1p #(
 );
 
 `ifdef SYNTHESIS
-  // ===========================================================================
-  // Macro selection
-  // ===========================================================================
-
-  typedef enum int {
-    Sram64x64,
-    Sram256x8,
-    Sram256x16,
-    Sram256x32,
-    Sram256x48,
-    Sram256x64,
-    Sram512x8,
-    Sram512x16,
-    Sram512x32,
-    Sram512x64,
-    Sram1024x8,
-    Sram1024x16,
-    Sram1024x32,
-    Sram1024x64,
-    SramCount
-  } macro_e;
-
-  typedef struct packed {
-    int words;
-    int width;
-    int area;
-  } macro_t;
-
-  // Areas in square micrometres, from the macro LEF outlines
-  function automatic macro_t macro_info(macro_e macro);
-    // verilog_format: off
-    case (macro)
-      Sram64x64:   return '{words: 64,   width: 64, area: 50489};
-      Sram256x8:   return '{words: 256,  width: 8,  area: 17547};
-      Sram256x16:  return '{words: 256,  width: 16, area: 28127};
-      Sram256x32:  return '{words: 256,  width: 32, area: 49488};
-      Sram256x48:  return '{words: 256,  width: 48, area: 70850};
-      Sram256x64:  return '{words: 256,  width: 64, area: 93181};
-      Sram512x8:   return '{words: 512,  width: 8,  area: 26138};
-      Sram512x16:  return '{words: 512,  width: 16, area: 45309};
-      Sram512x32:  return '{words: 512,  width: 32, area: 79720};
-      Sram512x64:  return '{words: 512,  width: 64, area: 150102};
-      Sram1024x8:  return '{words: 1024, width: 8,  area: 49419};
-      Sram1024x16: return '{words: 1024, width: 16, area: 79674};
-      Sram1024x32: return '{words: 1024, width: 32, area: 140183};
-      default:     return '{words: 1024, width: 64, area: 263946};
-    endcase
-    // verilog_format: on
-  endfunction
-
-  function automatic int ceil_div(int numerator, int denominator);
-    return (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Smallest total macro area, the earlier table entry on a tie
-  function automatic macro_e pick_macro();
-    macro_e best = Sram64x64;
-    longint best_area = 0;
-    for (int index = 0; index < SramCount; index++) begin
-      macro_t info = macro_info(macro_e'(index));
-      longint tiles = longint'(ceil_div(WORDS, info.words)) * ceil_div(WIDTH, info.width);
-      longint area = tiles * info.area;
-      if (index == 0 || area < best_area) begin
-        best      = macro_e'(index);
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int FlopLimitBits = 4096;
-  localparam bit UseMacros = (WORDS * WIDTH > FlopLimitBits);
-  localparam macro_e Macro = pick_macro();
+  localparam bit UseMacros = cq_sram_pkg::use_macros(WORDS, WIDTH);
+  localparam cq_sram_pkg::cq_sram_macro_e Macro = cq_sram_pkg::pick_macro(1, WORDS, WIDTH);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -115,11 +44,11 @@ module cq_sram_1p #(
 `ifdef SYNTHESIS
 
     localparam int AddressWidth = $clog2(WORDS);
-    localparam int MacroWords = macro_info(Macro).words;
-    localparam int MacroWidth = macro_info(Macro).width;
+    localparam int MacroWords = cq_sram_pkg::macro_info(Macro).words;
+    localparam int MacroWidth = cq_sram_pkg::macro_info(Macro).width;
     localparam int MacroAddressWidth = $clog2(MacroWords);
-    localparam int Rows = ceil_div(WORDS, MacroWords);
-    localparam int Columns = ceil_div(WIDTH, MacroWidth);
+    localparam int Rows = cq_sram_pkg::ceil_div(WORDS, MacroWords);
+    localparam int Columns = cq_sram_pkg::ceil_div(WIDTH, MacroWidth);
     localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int PaddedWidth = Columns * MacroWidth;
 
@@ -171,46 +100,46 @@ module cq_sram_1p #(
 
       for (genvar c = 0; c < Columns; c++) begin : g_column
         case (Macro)
-          Sram64x64: begin : g_tile
+          cq_sram_pkg::SRAM_1P_64X64: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_64x64_c2_bm_bist)
           end
-          Sram256x8: begin : g_tile
+          cq_sram_pkg::SRAM_1P_256X8: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_256x8_c3_bm_bist)
           end
-          Sram256x16: begin : g_tile
+          cq_sram_pkg::SRAM_1P_256X16: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_256x16_c2_bm_bist)
           end
-          Sram256x32: begin : g_tile
+          cq_sram_pkg::SRAM_1P_256X32: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_256x32_c2_bm_bist)
           end
-          Sram256x48: begin : g_tile
+          cq_sram_pkg::SRAM_1P_256X48: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_256x48_c2_bm_bist)
           end
-          Sram256x64: begin : g_tile
+          cq_sram_pkg::SRAM_1P_256X64: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_256x64_c2_bm_bist)
           end
-          Sram512x8: begin : g_tile
+          cq_sram_pkg::SRAM_1P_512X8: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_512x8_c3_bm_bist)
           end
-          Sram512x16: begin : g_tile
+          cq_sram_pkg::SRAM_1P_512X16: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_512x16_c2_bm_bist)
           end
-          Sram512x32: begin : g_tile
+          cq_sram_pkg::SRAM_1P_512X32: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_512x32_c2_bm_bist)
           end
-          Sram512x64: begin : g_tile
+          cq_sram_pkg::SRAM_1P_512X64: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_512x64_c2_bm_bist)
           end
-          Sram1024x8: begin : g_tile
+          cq_sram_pkg::SRAM_1P_1024X8: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_1024x8_c2_bm_bist)
           end
-          Sram1024x16: begin : g_tile
+          cq_sram_pkg::SRAM_1P_1024X16: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_1024x16_c2_bm_bist)
           end
-          Sram1024x32: begin : g_tile
+          cq_sram_pkg::SRAM_1P_1024X32: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_1024x32_c2_bm_bist)
           end
-          Sram1024x64: begin : g_tile
+          cq_sram_pkg::SRAM_1P_1024X64: begin : g_tile
             `CQ_SRAM_1P_TILE(RM_IHPSG13_1P_1024x64_c2_bm_bist)
           end
         endcase

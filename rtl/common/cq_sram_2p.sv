@@ -18,71 +18,8 @@ module cq_sram_2p #(
   // A read and a write of the same address in one cycle return the old data.
 
 `ifdef SYNTHESIS
-  // ===========================================================================
-  // Macro selection
-  // ===========================================================================
-
-  typedef enum int {
-    Sram64x22,
-    Sram64x32,
-    Sram256x8,
-    Sram256x16,
-    Sram256x32,
-    Sram512x8,
-    Sram512x16,
-    Sram512x32,
-    Sram1024x16,
-    Sram1024x32,
-    SramCount
-  } macro_e;
-
-  typedef struct packed {
-    int words;
-    int width;
-    int area;
-  } macro_t;
-
-  // Areas in square micrometres, from the macro LEF outlines
-  function automatic macro_t macro_info(macro_e macro);
-    // verilog_format: off
-    case (macro)
-      Sram64x22:   return '{words: 64,   width: 22, area: 39384};
-      Sram64x32:   return '{words: 64,   width: 32, area: 52621};
-      Sram256x8:   return '{words: 256,  width: 8,  area: 38148};
-      Sram256x16:  return '{words: 256,  width: 16, area: 57521};
-      Sram256x32:  return '{words: 256,  width: 32, area: 96267};
-      Sram512x8:   return '{words: 512,  width: 8,  area: 57397};
-      Sram512x16:  return '{words: 512,  width: 16, area: 88482};
-      Sram512x32:  return '{words: 512,  width: 32, area: 150650};
-      Sram1024x16: return '{words: 1024, width: 16, area: 155154};
-      default:     return '{words: 1024, width: 32, area: 264167};
-    endcase
-    // verilog_format: on
-  endfunction
-
-  function automatic int ceil_div(int numerator, int denominator);
-    return (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Smallest total macro area, the earlier table entry on a tie
-  function automatic macro_e pick_macro();
-    macro_e best = Sram64x22;
-    longint best_area = 0;
-    for (int index = 0; index < SramCount; index++) begin
-      macro_t info = macro_info(macro_e'(index));
-      longint tiles = longint'(ceil_div(WORDS, info.words)) * ceil_div(WIDTH, info.width);
-      longint area = tiles * info.area;
-      if (index == 0 || area < best_area) begin
-        best      = macro_e'(index);
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int FlopLimitBits = 4096;
-  localparam bit UseMacros = (WORDS * WIDTH > FlopLimitBits);
-  localparam macro_e Macro = pick_macro();
+  localparam bit UseMacros = cq_sram_pkg::use_macros(WORDS, WIDTH);
+  localparam cq_sram_pkg::cq_sram_macro_e Macro = cq_sram_pkg::pick_macro(2, WORDS, WIDTH);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -110,11 +47,11 @@ module cq_sram_2p #(
 `ifdef SYNTHESIS
 
     localparam int AddressWidth = $clog2(WORDS);
-    localparam int MacroWords = macro_info(Macro).words;
-    localparam int MacroWidth = macro_info(Macro).width;
+    localparam int MacroWords = cq_sram_pkg::macro_info(Macro).words;
+    localparam int MacroWidth = cq_sram_pkg::macro_info(Macro).width;
     localparam int MacroAddressWidth = $clog2(MacroWords);
-    localparam int Rows = ceil_div(WORDS, MacroWords);
-    localparam int Columns = ceil_div(WIDTH, MacroWidth);
+    localparam int Rows = cq_sram_pkg::ceil_div(WORDS, MacroWords);
+    localparam int Columns = cq_sram_pkg::ceil_div(WIDTH, MacroWidth);
     localparam int RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int PaddedWidth = Columns * MacroWidth;
 
@@ -129,10 +66,22 @@ module cq_sram_2p #(
     logic [AddressWidth-1:0] pending_address;
     logic [       WIDTH-1:0] pending_data;
     logic                    pending_hit;
+    logic [        Rows-1:0] write_row_enable;
+    logic [    RowWidth-1:0] write_row;
 
-    // pending_valid follows write_enable every cycle, so it needs no reset
+    if (Rows > 1) begin : g_write_row
+      assign write_row = write_address[AddressWidth-1:MacroAddressWidth];
+    end else begin : g_write_single_row
+      assign write_row = '0;
+    end
+
+    // These flops follow write_enable every cycle, so they need no reset. The
+    // row is decoded here so that each macro enable leaves a flop.
     always_ff @(posedge clk) begin
       pending_valid <= write_enable;
+      for (int r = 0; r < Rows; r++) begin
+        write_row_enable[r] <= write_enable && (write_row == RowWidth'(r));
+      end
       if (write_enable) begin
         pending_address <= write_address;
         pending_data    <= write_data;
@@ -147,10 +96,7 @@ module cq_sram_2p #(
 
     logic [MacroAddressWidth-1:0] write_macro_address;
     logic [MacroAddressWidth-1:0] read_macro_address;
-    logic [         RowWidth-1:0] write_row;
     logic [         RowWidth-1:0] read_row;
-    logic [             Rows-1:0] write_row_enable;
-    logic [             Rows-1:0] read_row_enable;
     logic [      PaddedWidth-1:0] padded_write_data;
     logic [      PaddedWidth-1:0] macro_data          [Rows];
 
@@ -159,11 +105,9 @@ module cq_sram_2p #(
     assign padded_write_data   = PaddedWidth'(pending_data);
 
     if (Rows > 1) begin : g_row_select
-      assign write_row = pending_address[AddressWidth-1:MacroAddressWidth];
-      assign read_row  = read_address[AddressWidth-1:MacroAddressWidth];
+      assign read_row = read_address[AddressWidth-1:MacroAddressWidth];
     end else begin : g_single_row
-      assign write_row = '0;
-      assign read_row  = '0;
+      assign read_row = '0;
     end
 
     // Port A writes and port B reads
@@ -177,7 +121,7 @@ module cq_sram_2p #(
         .A_DLY (1'b1), \
         .A_DOUT(), \
         .B_CLK (clk), \
-        .B_MEN (read_row_enable[r]), \
+        .B_MEN (read_enable), \
         .B_WEN (1'b0), \
         .B_REN (1'b1), \
         .B_ADDR(read_macro_address), \
@@ -213,40 +157,40 @@ module cq_sram_2p #(
         .B_BIST_BM  ({MacroWidth{1'b0}}) \
     );
 
+    // Every row of a deep RAM reads, and the output mux keeps the addressed
+    // one. A decoded read enable would put logic in front of the macros,
+    // because read_enable arrives from the caller in the cycle of the read.
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      assign write_row_enable[r] = pending_valid && (write_row == RowWidth'(r));
-      assign read_row_enable[r]  = read_enable && (read_row == RowWidth'(r));
-
       for (genvar c = 0; c < Columns; c++) begin : g_column
         case (Macro)
-          Sram64x22: begin : g_tile
+          cq_sram_pkg::SRAM_2P_64X22: begin : g_tile
             `CQ_SRAM_2P_TILE(RM_IHPSG13_2P_64x22_c2)
           end
-          Sram64x32: begin : g_tile
+          cq_sram_pkg::SRAM_2P_64X32: begin : g_tile
             `CQ_SRAM_2P_TILE(RM_IHPSG13_2P_64x32_c2)
           end
-          Sram256x8: begin : g_tile
+          cq_sram_pkg::SRAM_2P_256X8: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_256x8_c2_bm_bist)
           end
-          Sram256x16: begin : g_tile
+          cq_sram_pkg::SRAM_2P_256X16: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_256x16_c2_bm_bist)
           end
-          Sram256x32: begin : g_tile
+          cq_sram_pkg::SRAM_2P_256X32: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_256x32_c2_bm_bist)
           end
-          Sram512x8: begin : g_tile
+          cq_sram_pkg::SRAM_2P_512X8: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_512x8_c2_bm_bist)
           end
-          Sram512x16: begin : g_tile
+          cq_sram_pkg::SRAM_2P_512X16: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_512x16_c2_bm_bist)
           end
-          Sram512x32: begin : g_tile
+          cq_sram_pkg::SRAM_2P_512X32: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_512x32_c2_bm_bist)
           end
-          Sram1024x16: begin : g_tile
+          cq_sram_pkg::SRAM_2P_1024X16: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_1024x16_c2_bm_bist)
           end
-          Sram1024x32: begin : g_tile
+          cq_sram_pkg::SRAM_2P_1024X32: begin : g_tile
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_1024x32_c2_bm_bist)
           end
         endcase
