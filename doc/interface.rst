@@ -193,8 +193,8 @@ TUSER is sampled on the first beat of a packet and ignored on the others.
 3.3 Flow control
 ~~~~~~~~~~~~~~~~
 
-``s_axis_tready`` is low in reset and while the descriptor queue is full,
-and high otherwise. Input stalls are counted in the BACKPRESSURE error.
+``s_axis_tready`` is low in reset, in the first cycle after reset and while
+the descriptor queue is full, and high otherwise. Input stalls are counted in the BACKPRESSURE error.
 
 4 Sequence Rules
 ----------------
@@ -336,7 +336,7 @@ fall outside the smaller code, or the bank is rejected with MASK or CUT.
 ~~~~~~~~~~
 
 The host writes the shadow bank and ``ACT_ROUND`` and then sets
-``CTRL.ARM``. When that write completes in cycle ``T``, the arm state is
+``CTRL.ARM``. When that write acts in cycle ``T``, the arm state is
 VALIDATING in cycles ``T+1`` to ``T+4`` and, from cycle ``T+5``, PENDING if
 the bank is valid or IDLE with a rejection.
 The checks, in the order in which the first failure sets the reason code,
@@ -403,7 +403,7 @@ rounds.
 ~~~~~~~~~~~~~
 
 ``CTRL.DISARM`` returns a VALIDATING or PENDING arm state to IDLE from
-the cycle after the write completes. While a
+the cycle after the write acts. While a
 packet holds a claim, a disarm is held (``ARM_STATUS.DISARM_HELD``) until the
 packet is accepted, which activates the bank and drops the disarm, or
 discarded, which then completes the disarm. In IDLE a disarm does nothing.
@@ -426,9 +426,40 @@ carries.
 6.1 Access
 ~~~~~~~~~~
 
-Registers are 32 bits wide at word-aligned byte addresses. Every transfer
-completes in its first access cycle (``pready`` high) outside reset. In
-reset ``pready`` is low and a transfer waits. ``pslverr`` is returned, and
+Registers are 32 bits wide at word-aligned byte addresses. Every transfer,
+read or write, takes exactly one wait state. It acts in its first access
+cycle, where a write changes the register and a read samples it, and it
+completes in the second access cycle with ``pready`` high. ``prdata`` and
+``pslverr`` are driven only in that cycle and are zero otherwise, so
+``pslverr`` always comes with ``pready``. The cycles of one transfer are
+listed below.
+
+.. list-table:: APB transfer
+   :header-rows: 1
+
+   * - Cycle
+     - ``psel``
+     - ``penable``
+     - ``pready``
+     - Action
+   * - setup
+     - 1
+     - 0
+     - 0
+     - address decoded
+   * - first access
+     - 1
+     - 1
+     - 0
+     - transfer acts
+   * - second access
+     - 1
+     - 1
+     - 1
+     - transfer completes with ``prdata`` and ``pslverr``
+
+A transfer held in reset waits with ``pready`` low, acts in the first cycle
+after reset and completes in the second. ``pslverr`` is returned, and
 nothing changes, for an unaligned or unmapped address, a write to a
 read-only register or to the active window, a write to a locked bank or
 locked ``ACT_ROUND``, and a ``CTRL`` write with both commands set. Write
@@ -705,8 +736,8 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
    * - REJECT
      - a rejected arm
    * - BACKPRESSURE
-     - a cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, out
-       of reset
+     - a cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low while
+       ``rst_n`` is high, the first cycle after reset included
    * - ACTIVATION
      - an epoch switch
 
@@ -714,12 +745,17 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
 -------
 
 Reset is synchronous and active low, and the whole block is in one clock
-domain. While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
-``pready`` and ``irq`` are low. Reset empties every queue, loses every round
-in flight without a record, clears the reference, the sequence state, the
-counters and the errors, and reloads both banks with the default. A record
-that was partly sent is cut off. From the first cycle after reset, the input
-takes beats and the APB completes transfers. The decoder starts its first
+domain. ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are
+low in every cycle that follows a clock edge at which ``rst_n`` is low,
+which includes the first cycle after reset. These ports are driven from
+flops and follow ``rst_n`` one cycle late. In the first cycle with ``rst_n``
+low they still show the state from before reset, and a beat taken in that
+cycle belongs to a packet or record that reset cuts off. Reset
+empties every queue, loses every round in flight without a record, clears
+the reference, the sequence state, the counters and the errors, and reloads
+both banks with the default. A record that was partly sent is cut off. The
+APB acts on transfers from the first cycle after reset, and the input takes
+beats from the second. The decoder starts its first
 window once its internal memories are initialized, which takes fewer than
 8,000 cycles at ``MAX_DISTANCE`` 17, while rounds collect in the pool.
 That is longer than the pool lasts at one round per 96 cycles, so a stream
@@ -759,6 +795,7 @@ below.
    * - last record of an epoch retiring and a shadow write
      - the write sees the lock as it stood before the retirement
    * - reset and an APB transfer
-     - the transfer waits with ``pready`` low and completes after reset
+     - the transfer waits with ``pready`` low, acts in the first cycle
+       after reset and completes in the second
    * - reset and a stream beat
      - no beat is taken in reset, and a packet cut by reset is lost

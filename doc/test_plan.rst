@@ -53,7 +53,9 @@ Every run uses a fixed seed and starts from random initial state
 (``+verilator+rand+reset+2`` on a build with ``--x-initial unique
 --x-assign unique``), with assertions on. The bound checkers in
 ``rtl/check`` are part of every build. A failing test stays in the
-regression and is reported.
+regression and is reported. In every top-level test the harness checks the
+APB wait state and the port levels after a reset edge given in the
+interface specification.
 
 2 Tests
 -------
@@ -133,11 +135,12 @@ also run in the coverage build.
        after its last record leaves.
    * - ``reset_mid_traffic_d5``
      - 5
-     - Reset with a record half sent, reset inside a packet, and an APB
-       read and a first beat in the first cycle after each reset.
+     - Reset with a record half sent, reset inside a packet, an APB read
+       that acts in the first cycle after each reset and a first beat in
+       the second.
    * - ``arm_race_d5``
      - 5
-     - The completion of ``CTRL.ARM`` swept across the first beat of the
+     - The acting cycle of ``CTRL.ARM`` swept across the first beat of the
        named round, then that of ``CTRL.DISARM``.
    * - ``activation_stalled_d5``
      - 5

@@ -74,15 +74,16 @@ void Harness::reset(int cycles) {
   while (in_reset()) step();
 }
 
+// The ports leave flops, so they are low in every cycle that follows a clock
+// edge with rst_n low, and not yet in the first cycle of reset.
 void Harness::check_reset_levels() {
-  if (!in_reset()) return;
-  if (first_reset_cycle_ && !strict_reset_levels_) return;
+  if (!after_reset_edge_) return;
   std::string wrong;
   if (top_->s_axis_tready) wrong += " s_axis_tready";
   if (top_->m_axis_tvalid) wrong += " m_axis_tvalid";
   if (top_->pready) wrong += " pready";
   if (top_->irq) wrong += " irq";
-  if (!wrong.empty()) fail("high while rst_n is low:" + wrong);
+  if (!wrong.empty()) fail("high after a reset edge:" + wrong);
 }
 
 void Harness::step() {
@@ -92,10 +93,8 @@ void Harness::step() {
   }
 
   const bool resetting = in_reset();
-  first_reset_cycle_ = false;
   if (resetting && !reset_started_) {
     reset_started_ = true;
-    first_reset_cycle_ = true;
     scoreboard.compare_available();
     if (scoreboard.waiting() != 0)
       fail("records sent before reset could not be checked: " + scoreboard.pending_summary());
@@ -147,11 +146,19 @@ void Harness::step() {
     if (irq_expected >= 0 && top_->irq != irq_expected)
       fail("irq " + std::to_string(top_->irq) + ", expected " + std::to_string(irq_expected));
   }
-  if (apb.in_access() && !top_->pready && !resetting) fail("pready low in an access cycle outside reset");
+  // Every transfer takes one wait state: pready is high exactly in the cycle
+  // after its first access cycle outside reset
+  if (cycle_ > 0 && !after_reset_edge_) {
+    if (top_->pready && !apb_acting_) fail("pready high without a wait state");
+    if (!top_->pready && apb_acting_) fail("pready low in the second access cycle");
+  }
+  apb_acting_ = apb.in_access() && !top_->pready && !resetting;
   input_stall_ = !resetting && source_pins.valid && !top_->s_axis_tready;
   source.sample(cycle_, source_pins.valid && top_->s_axis_tready);
   apb.sample(cycle_, top_->pready, top_->prdata, top_->pslverr);
   sink.sample(cycle_, top_->m_axis_tvalid, top_->m_axis_tdata, top_->m_axis_tlast);
+  // TVALID may still be high in the first cycle of reset and fall after it
+  if (resetting) sink.flush();
   if (!errors_.empty()) fail(errors_.front());
   dispatch();
 
@@ -160,6 +167,7 @@ void Harness::step() {
   context_->timeInc(5);
   if (context_->gotError() || context_->gotFinish()) fail("simulation error or $finish from the RTL (see log above)");
 
+  after_reset_edge_ = resetting;
   if (resetting) {
     reset_remaining_--;
     if (reset_remaining_ == 0) {
@@ -194,9 +202,13 @@ void Harness::dispatch() {
       }
     }
 
+    // The model takes a transfer in the cycle it acts, and its answer is
+    // checked when the transfer completes
     for (const ApbTransfer& transfer : transfers_) {
-      const cqm::ApbResult expected =
-          model.apb(transfer.cycle, transfer.write, transfer.addr, transfer.wdata, transfer.strb);
+      if (apb_expected_.empty()) fail("APB transfer completed without acting");
+      const cqm::ApbResult expected = apb_expected_.front();
+      apb_expected_.pop_front();
+      apb_queued_.pop_front();
       char text[240];
       if (transfer.pslverr != expected.pslverr) {
         std::snprintf(text, sizeof text, "APB %s 0x%03x: pslverr %d, expected %d", transfer.write ? "write" : "read",
@@ -215,6 +227,11 @@ void Harness::dispatch() {
                       transfer.addr, transfer.rdata, expected.rdata, expected.mask);
         fail(text);
       }
+    }
+
+    if (apb_acting_) {
+      const ApbTransfer& acting = *apb_queued_.front();
+      apb_expected_.push_back(model.apb(cycle_, acting.write, acting.addr, acting.wdata, acting.strb));
     }
 
     if (input_stall_) model.input_stall(cycle_);
@@ -305,6 +322,8 @@ std::string Harness::register_snapshot() {
   } catch (const std::exception&) {
   }
   diagnosing_ = false;
+  apb_queued_.clear();
+  apb_expected_.clear();
   text += ", sink " + std::string(sink.receiving() ? "inside a record" : "between records") +
           ", m_axis_tvalid " + std::to_string(top_->m_axis_tvalid) + ", s_axis_tready " +
           std::to_string(top_->s_axis_tready);
@@ -328,7 +347,8 @@ std::shared_ptr<ApbTransfer> Harness::queue_read(uint32_t addr, uint64_t not_bef
   transfer.write = false;
   transfer.addr = addr;
   transfer.not_before = not_before;
-  return apb.push(transfer);
+  apb_queued_.push_back(apb.push(transfer));
+  return apb_queued_.back();
 }
 
 std::shared_ptr<ApbTransfer> Harness::queue_write(uint32_t addr, uint32_t data, uint8_t strb, uint64_t not_before) {
@@ -338,7 +358,8 @@ std::shared_ptr<ApbTransfer> Harness::queue_write(uint32_t addr, uint32_t data, 
   transfer.wdata = data;
   transfer.strb = strb;
   transfer.not_before = not_before;
-  return apb.push(transfer);
+  apb_queued_.push_back(apb.push(transfer));
+  return apb_queued_.back();
 }
 
 void Harness::wait_transfer(const std::shared_ptr<ApbTransfer>& transfer) {

@@ -23,6 +23,9 @@ class VerilatedContext;
 
 namespace tb {
 
+// A transfer acts in its first access cycle and completes in the next one
+constexpr uint64_t APB_WAIT_STATES = 1;
+
 // Round pacing of the source
 struct Pacing {
   int period = 96;           // cycles from one round to the next
@@ -49,7 +52,6 @@ class Harness {
   void assert_reset(int cycles);
   void reset(int cycles);
   bool in_reset() const { return reset_remaining_ > 0; }
-  void set_strict_reset_levels(bool strict) { strict_reset_levels_ = strict; }
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -134,8 +136,8 @@ class Harness {
   int reset_remaining_ = 0;
   bool reset_started_ = false;
   uint64_t last_reset_cycle_ = 0;
-  bool strict_reset_levels_ = false;
-  bool first_reset_cycle_ = false;
+  bool after_reset_edge_ = false;
+  bool apb_acting_ = false;
   bool input_stall_ = false;
   bool diagnosing_ = false;
   uint64_t next_slot_ = 0;
@@ -149,6 +151,8 @@ class Harness {
   std::vector<Packet> first_beats_;
   std::vector<Packet> last_beats_;
   std::vector<ApbTransfer> transfers_;
+  std::deque<std::shared_ptr<ApbTransfer>> apb_queued_;
+  std::deque<cqm::ApbResult> apb_expected_;
   std::vector<SinkRecord> records_;
   std::vector<std::string> errors_;
   std::deque<cqm::Model::Decode> decodes_;

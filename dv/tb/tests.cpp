@@ -634,14 +634,15 @@ void arm_race_d5(Harness& h) {
   std::map<uint32_t, uint64_t> first_cycles;
   h.on_packet_start = [&first_cycles](const Packet& packet) { first_cycles[packet.round] = packet.first_cycle; };
 
-  // The write must complete exactly offset cycles after the first beat
+  // The write must act exactly offset cycles after the first beat
   auto check_timing = [&](const Packet& packet, const std::shared_ptr<ApbTransfer>& transfer, int offset) {
     h.run_until([&] { return transfer->done && first_cycles.count(packet.round); }, 5000, "named round and write");
     if (first_cycles[packet.round] != packet.not_before)
       h.fail("named round started in cycle " + std::to_string(first_cycles[packet.round]) + ", planned " +
              std::to_string(packet.not_before));
-    if (transfer->cycle != packet.not_before + static_cast<uint64_t>(offset))
-      h.fail("control write completed in cycle " + std::to_string(transfer->cycle) + ", planned " +
+    const uint64_t acted = transfer->cycle - APB_WAIT_STATES;
+    if (acted != packet.not_before + static_cast<uint64_t>(offset))
+      h.fail("control write acted in cycle " + std::to_string(acted) + ", planned " +
              std::to_string(packet.not_before + offset));
   };
 
@@ -688,36 +689,38 @@ void arm_race_d5(Harness& h) {
 // -----------------------------------------------------------------------------
 // Reset and backpressure
 // -----------------------------------------------------------------------------
-// Reset with an APB read and a first beat in the first cycle after it
+// Reset with an APB read and a first beat as early as the ports allow. The
+// read acts in the first cycle after reset and completes in the second. The
+// first beat is taken in the second, because TREADY leaves a flop.
 void reset_into_traffic(Harness& h, Noise& noise, uint32_t first_round, int cycles) {
   const uint64_t first_after = h.cycle() + static_cast<uint64_t>(cycles);
+  const uint64_t first_beat = first_after + 1;
   h.assert_reset(cycles);
   h.step();
   noise.new_patch();
-  h.set_next_slot(first_after);
+  h.set_next_slot(first_beat);
   auto transfer = h.queue_read(CQ_REG_ID, first_after - 1);
   Packet packet = noisy_packet(h, noise, first_round, false);
-  packet.not_before = first_after;
+  packet.not_before = first_beat;
   packet.gaps.assign(packet.beats.size(), 0);
   h.send(packet);
-  h.set_next_slot(first_after + 96);
+  h.set_next_slot(first_beat + 96);
 
   bool first_beat_seen = false;
-  h.on_packet_start = [&h, &first_beat_seen, first_after](const Packet& sent) {
-    if (sent.first_cycle != first_after) h.fail("first beat after reset taken in cycle " + std::to_string(sent.first_cycle));
+  h.on_packet_start = [&h, &first_beat_seen, first_beat](const Packet& sent) {
+    if (sent.first_cycle != first_beat) h.fail("first beat after reset taken in cycle " + std::to_string(sent.first_cycle));
     first_beat_seen = true;
   };
   h.wait_transfer(transfer);
   h.run_until([&first_beat_seen] { return first_beat_seen; }, 1000, "first beat after reset");
   h.on_packet_start = nullptr;
-  if (transfer->cycle != first_after)
+  if (transfer->cycle != first_after + APB_WAIT_STATES)
     h.fail("APB read after reset completed in cycle " + std::to_string(transfer->cycle) + ", wanted " +
-           std::to_string(first_after));
+           std::to_string(first_after + APB_WAIT_STATES));
   if (transfer->rdata != CQ_ID_VALUE) h.fail("ID read in the first cycle after reset returned " + std::to_string(transfer->rdata));
 }
 
 void reset_mid_traffic_d5(Harness& h) {
-  h.set_strict_reset_levels(true);
   Noise noise(h.patch, 24);
   noise.set_rates(0.015, 0.015);
   h.sink.set_stall(0.5);

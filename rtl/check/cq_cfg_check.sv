@@ -13,6 +13,7 @@ module cq_cfg_check
     input logic                                           penable,
     input logic                                           pwrite,
     input logic          [APB_ADDR_W-1:0]                 paddr,
+    input logic          [          31:0]                 prdata,
     input logic                                           pready,
     input logic                                           pslverr,
     input cq_arm_state_e                                  arm_state,
@@ -50,13 +51,33 @@ module cq_cfg_check
   // ===========================================================================
   // APB
   // ===========================================================================
-  pready_follows_reset :
-  assert property (disable iff (1'b0) pready == rst_n)
-  else $error("pready must equal rst_n");
+  ready_only_in_access :
+  assert property (pready |-> psel && penable)
+  else $error("pready outside an access phase");
 
-  error_only_in_access :
-  assert property (pslverr |-> psel && penable)
-  else $error("pslverr outside an access phase");
+  ready_after_one_wait :
+  assert property (disable iff (1'b0) rst_n && psel && penable && !pready |=> pready)
+  else $error("access phase without pready in its second cycle");
+
+  ready_one_cycle :
+  assert property (pready |=> !pready)
+  else $error("pready high for more than one cycle");
+
+  no_access_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !pready && !pslverr && prdata == '0)
+  else $error("transfer completed while in reset");
+
+  error_only_with_ready :
+  assert property (pslverr |-> pready)
+  else $error("pslverr without pready");
+
+  data_only_with_ready :
+  assert property (!pready |-> prdata == '0)
+  else $error("prdata changed outside the ready cycle");
+
+  no_data_on_write :
+  assert property (pready && pwrite |-> prdata == '0)
+  else $error("prdata not zero for a write");
 
   // cq_cfg decodes the address in the setup phase and uses it in the access phase
   access_after_setup :
@@ -189,6 +210,7 @@ bind cq_cfg cq_cfg_check #(
     .penable         (penable),
     .pwrite          (pwrite),
     .paddr           (paddr),
+    .prdata          (prdata),
     .pready          (pready),
     .pslverr         (pslverr),
     .arm_state       (arm_state_q),

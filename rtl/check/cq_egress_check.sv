@@ -60,7 +60,7 @@ module cq_egress_check
   // Output stream
   // ===========================================================================
   tvalid_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axis_tvalid)
+  assert property (disable iff (1'b0) !rst_n |=> !m_axis_tvalid)
   else $error("m_axis_tvalid high in reset");
 
   output_stable :

@@ -88,7 +88,7 @@ module cq_ingress_check
   // Round stream
   // ===========================================================================
   tready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axis_tready)
+  assert property (disable iff (1'b0) !rst_n |=> !s_axis_tready)
   else $error("s_axis_tready high in reset");
 
   tready_means_room :
@@ -200,6 +200,11 @@ module cq_ingress_check
   read_needs_entry :
   assert property (read_issue |-> stored_count != '0)
   else $error("descriptor RAM read while empty");
+
+  read_issue_eager :
+  assert property (stored_count != '0 && int'(inflight) + int'(prefetch_count) < PREFETCH_DEPTH
+                   |-> read_issue)
+  else $error("descriptor RAM read held back with room at the head");
 
   prefetch_credit :
   assert property (int'(inflight) + int'(prefetch_count) <= PREFETCH_DEPTH)

@@ -22,6 +22,8 @@ module cq_status_check
     input logic [        31:0] accepted_count,
     input logic [        31:0] record_count,
     input logic                select,
+    input logic                write,
+    input logic [        31:0] read_data,
     input logic                error
 );
 
@@ -63,6 +65,21 @@ module cq_status_check
   error_only_selected :
   assert property (error |-> select)
   else $error("register error outside an access");
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  select_one_cycle :
+  assert property (disable iff (1'b0) select |=> !select)
+  else $error("status access held for more than one cycle");
+
+  no_select_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !select)
+  else $error("status access in reset");
+
+  data_only_on_read :
+  assert property (disable iff (1'b0) !(select && !write) |-> read_data == '0)
+  else $error("status read data outside a read");
 
   // ===========================================================================
   // Time, counters and backlog
@@ -107,5 +124,7 @@ bind cq_status cq_status_check u_status_check (
     .accepted_count(accepted_count),
     .record_count  (record_count),
     .select        (reg_if.select),
+    .write         (reg_if.write),
+    .read_data     (reg_if.read_data),
     .error         (reg_if.error)
 );

@@ -48,26 +48,28 @@ module cq_cfg
     logic active;
   } target_t;
 
-  target_t                     target;
-  target_t                     target_q;
-  logic                        access;
-  logic                        aligned;
-  logic                        in_registers;
-  logic                        window_mapped;
-  logic                        arm_bit;
-  logic                        disarm_bit;
-  logic                        local_error;
-  logic                        write_ok;
-  logic                        shadow_locked;
-  logic                        shadow_bank;
+  target_t                        target;
+  target_t                        target_q;
+  logic          [APB_ADDR_W-1:0] address_q;
+  logic                           access;
+  logic                           ready_q;
+  logic                           aligned;
+  logic                           in_registers;
+  logic                           window_mapped;
+  logic                           arm_bit;
+  logic                           disarm_bit;
+  logic                           local_error;
+  logic                           write_ok;
+  logic                           shadow_locked;
+  logic                           shadow_bank;
 
-  cq_arm_state_e               arm_state_q;
-  logic                        armed_bank_q;
-  logic                        disarm_held_q;
-  logic                        active_bank_q;
-  logic          [EPOCH_W-1:0] epoch_q;
-  logic          [ROUND_W-1:0] act_round_q;
-  outstanding_t  [        1:0] outstanding_q;
+  cq_arm_state_e                  arm_state_q;
+  logic                           armed_bank_q;
+  logic                           disarm_held_q;
+  logic                           active_bank_q;
+  logic          [   EPOCH_W-1:0] epoch_q;
+  logic          [   ROUND_W-1:0] act_round_q;
+  outstanding_t  [           1:0] outstanding_q;
 
   assign aligned      = (paddr[1:0] == 2'b00);
   assign in_registers = (paddr[11:10] == 2'b00);
@@ -87,12 +89,15 @@ module cq_cfg
 
   always_ff @(posedge clk) begin
     if (psel) begin
-      target_q <= target;
+      target_q  <= target;
+      address_q <= paddr;
     end
   end
 
-  assign pready        = rst_n;
-  assign access        = psel && penable && rst_n;
+  // Every transfer acts in its first access cycle and completes with one
+  // wait state, so that no port reaches prdata, pslverr or pready without
+  // passing a flop.
+  assign access        = psel && penable && !ready_q && rst_n;
   assign shadow_bank   = !active_bank_q;
   assign shadow_locked = (arm_state_q != ARM_IDLE) || (outstanding_q[shadow_bank] != '0);
 
@@ -124,11 +129,10 @@ module cq_cfg
   // ===========================================================================
   assign reg_if.select     = access && target_q.status;
   assign reg_if.write      = pwrite;
-  assign reg_if.addr       = paddr;
+  assign reg_if.addr       = address_q;
   assign reg_if.write_data = pwdata;
   assign reg_if.strobe     = pstrb;
 
-  assign pslverr           = access && (local_error || (reg_if.select && reg_if.error));
 
   // ===========================================================================
   // Banks
@@ -373,10 +377,13 @@ module cq_cfg
     param[26:24]     = 3'(GROW_LANES);
   end
 
+  word_t read_value;
+  logic  error_now;
+
   always_comb begin
-    prdata = '0;
+    read_value = '0;
     if (access && !pwrite) begin
-      prdata = ({32{target_q.status}} & reg_if.read_data) |
+      read_value = ({32{target_q.status}} & reg_if.read_data) |
           ({32{target_q.shadow}} & read_word[shadow_bank]) |
           ({32{target_q.active}} & read_word[active_bank_q]) |
           ({32{target_q.id}} & ID_VALUE) | ({32{target_q.param}} & param) |
@@ -385,6 +392,30 @@ module cq_cfg
           ({32{target_q.epoch}} & {23'b0, active_bank_q, epoch_q});
     end
   end
+
+  assign error_now = access && (local_error || (reg_if.select && reg_if.error));
+
+  // ===========================================================================
+  // Response registers
+  // ===========================================================================
+  logic [31:0] prdata_q;
+  logic        pslverr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q   <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      ready_q   <= access;
+      prdata_q  <= read_value;
+      pslverr_q <= error_now;
+    end
+  end
+
+  assign pready  = ready_q;
+  assign prdata  = prdata_q;
+  assign pslverr = pslverr_q;
 
   // APB protection is accepted and ignored
   // verilator lint_off UNUSEDSIGNAL

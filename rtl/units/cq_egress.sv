@@ -139,8 +139,8 @@ module cq_egress
     end
   end
 
-  // TVALID is forced low from the first cycle of reset, which cuts off a record
-  assign m_axis_tvalid = out_valid_q && rst_n;
+  // TVALID falls in the cycle after the reset edge, which cuts off a record
+  assign m_axis_tvalid = out_valid_q;
   assign m_axis_tdata  = out_q.data;
   assign m_axis_tlast  = out_q.last;
   assign out_fire      = m_axis_tvalid && m_axis_tready;

@@ -113,13 +113,14 @@ module cq_ingress
   // Input handshake and beat position
   // ===========================================================================
   logic [OccupancyW-1:0] occupancy;
+  logic                  ready_q;
   logic [BeatCountW-1:0] beat_count;
   logic                  beat_fire;
   logic                  first_fire;
   logic                  last_fire;
   logic                  length_ok;
 
-  assign s_axis_tready = rst_n && (occupancy < OccupancyW'(DESC_DEPTH));
+  assign s_axis_tready = ready_q;
   assign beat_fire     = s_axis_tvalid && s_axis_tready;
   assign first_fire    = beat_fire && (beat_count == '0);
   assign last_fire     = beat_fire && s_axis_tlast;
@@ -278,7 +279,7 @@ module cq_ingress
 
   // The claim ends in the cycle a claimed packet is discarded, so a held
   // disarm completes before the next first beat can claim the bank again
-  assign arm_if.claim = (claim_now && !last_fire) || (claim_q && !(last_fire && !accept_now));
+  assign arm_if.claim       = (claim_now && !last_fire) || (claim_q && !(last_fire && !accept_now));
 
   assign store_now          = accept_now && !packet_full;
   assign drop_now           = accept_now && packet_full;
@@ -594,13 +595,26 @@ module cq_ingress
     end
   end
 
+  logic [OccupancyW-1:0] occupancy_next;
+
+  always_comb begin
+    occupancy_next = occupancy;
+    if (replace_tail && !queue_pop) begin
+      occupancy_next = occupancy + 1'b1;
+    end else if (queue_pop && !replace_tail) begin
+      occupancy_next = occupancy - 1'b1;
+    end
+  end
+
+  // TREADY is decided from the next occupancy so that it leaves a flop, and
+  // it is therefore low in the first cycle after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupancy <= '0;
-    end else if (replace_tail && !queue_pop) begin
-      occupancy <= occupancy + 1'b1;
-    end else if (queue_pop && !replace_tail) begin
-      occupancy <= occupancy - 1'b1;
+      ready_q   <= 1'b0;
+    end else begin
+      occupancy <= occupancy_next;
+      ready_q   <= (occupancy_next < OccupancyW'(DESC_DEPTH));
     end
   end
 
@@ -623,6 +637,9 @@ module cq_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [PrefetchCountW-1:0] prefetch_count;
   logic     [         DescW-1:0] head_word;
+  logic     [    OccupancyW-1:0] stored_next;
+  logic     [     InflightW-1:0] inflight_next;
+  logic     [PrefetchCountW-1:0] prefetch_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -638,9 +655,33 @@ module cq_ingress
     end
   end
 
-  assign read_issue = (stored_count != '0) &&
-      ((PrefetchCountW'(inflight) + prefetch_count) < PrefetchCountW'(PrefetchDepth));
+  // Next-cycle counts
+  always_comb begin
+    stored_next = stored_count;
+    if (push_valid && !read_issue) begin
+      stored_next = stored_count + 1'b1;
+    end else if (read_issue && !push_valid) begin
+      stored_next = stored_count - 1'b1;
+    end
 
+    inflight_next = inflight;
+    if (read_issue && !read_pipe[SRAM_LATENCY-1]) begin
+      inflight_next = inflight + 1'b1;
+    end else if (read_pipe[SRAM_LATENCY-1] && !read_issue) begin
+      inflight_next = inflight - 1'b1;
+    end
+
+    prefetch_next = prefetch_count;
+    if (read_pipe[SRAM_LATENCY-1] && !queue_pop) begin
+      prefetch_next = prefetch_count + 1'b1;
+    end else if (queue_pop && !read_pipe[SRAM_LATENCY-1]) begin
+      prefetch_next = prefetch_count - 1'b1;
+    end
+  end
+
+  // The read enable of the RAM is a flop, loaded with the issue decision of
+  // the next cycle from the next counts. It issues in the same cycles as a
+  // decision taken from the current counts would.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_pointer <= '0;
@@ -648,6 +689,7 @@ module cq_ingress
       stored_count  <= '0;
       read_pipe     <= '0;
       inflight      <= '0;
+      read_issue    <= 1'b0;
     end else begin
       if (push_valid) begin
         write_pointer <= (write_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 :
@@ -656,17 +698,11 @@ module cq_ingress
       if (read_issue) begin
         read_pointer <= (read_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 : read_pointer + 1'b1;
       end
-      if (push_valid && !read_issue) begin
-        stored_count <= stored_count + 1'b1;
-      end else if (read_issue && !push_valid) begin
-        stored_count <= stored_count - 1'b1;
-      end
+      stored_count <= stored_next;
       read_pipe <= {read_pipe[SRAM_LATENCY-2:0], read_issue};
-      if (read_issue && !read_pipe[SRAM_LATENCY-1]) begin
-        inflight <= inflight + 1'b1;
-      end else if (read_pipe[SRAM_LATENCY-1] && !read_issue) begin
-        inflight <= inflight - 1'b1;
-      end
+      inflight <= inflight_next;
+      read_issue   <= (stored_next != '0) &&
+          ((PrefetchCountW'(inflight_next) + prefetch_next) < PrefetchCountW'(PrefetchDepth));
     end
   end
 
