@@ -258,6 +258,8 @@ header bits zero. ``cq_egress`` merges the header into beat 0.
 ``cq_cfg`` and ``cq_egress`` and the free-running cycle count from
 ``cq_status``. ``cq_reg_if`` forwards APB accesses in the status address
 range from ``cq_cfg`` to ``cq_status``, which answers in the same cycle.
+``cq_cfg`` registers the answer and returns it one cycle later with
+``pready``, so that no top-level input reaches an output without a flop.
 
 4 Memories
 ----------
@@ -266,6 +268,14 @@ Every RAM sits behind ``cq_sram_1p`` or ``cq_sram_2p``. Reads return data
 ``SRAM_LATENCY`` (2) cycles after the request, one cycle in the macro and
 one in a register after it. For synthesis the wrappers tile IHP SG13G2
 macros of at most 1,024 words and build arrays of at most 4,096 bits from
-flops. Per-decode state is made valid by generation tags, never by sweeping
-a RAM, and every RAM whose contents steer control is swept once after
-reset.
+flops. The macro table and the selection of the smallest macro area are
+held once in ``cq_sram_pkg``.
+
+Macro inputs are driven from flops. The caller drives the wrapper inputs
+from flops, the two-port wrapper decodes the write row into one flop per
+row, and every row of a deep two-port RAM reads, with the addressed row
+picked behind the output registers. The single-port wrapper, which no unit
+uses at present, still decodes its row enables from its inputs.
+
+Per-decode state is made valid by generation tags, never by sweeping a RAM,
+and every RAM whose contents steer control is swept once after reset.
