@@ -122,8 +122,35 @@ package cq_pkg;
     REJECT_CUT      = 4'd4,
     REJECT_PENDING  = 4'd5,
     REJECT_LATE     = 4'd6,
-    REJECT_BUSY     = 4'd7
+    REJECT_BUSY     = 4'd7,
+    REJECT_SUSTAIN  = 4'd8
   } cq_reject_e;
+
+  // ---------------------------------------------------------------------------
+  // Sustained windows
+  // ---------------------------------------------------------------------------
+  // Indexed by the 5-bit distance field of a bank. Even and out-of-range
+  // distances read 0, because they are rejected before this check.
+  localparam int SUSTAIN_ENTRIES = 32;
+  localparam int SUSTAIN_W       = 5;
+
+  typedef logic [SUSTAIN_ENTRIES-1:0][SUSTAIN_W-1:0] cq_sustain_table_t;
+
+  function automatic cq_sustain_table_t sustain_table();
+    cq_sustain_table_t table_value;
+    table_value     = '0;
+    table_value[3]  = SUSTAIN_W'(3);
+    table_value[5]  = SUSTAIN_W'(3);
+    table_value[7]  = SUSTAIN_W'(3);
+    table_value[9]  = SUSTAIN_W'(3);
+    table_value[11] = SUSTAIN_W'(4);
+    table_value[13] = SUSTAIN_W'(4);
+    table_value[15] = SUSTAIN_W'(5);
+    table_value[17] = SUSTAIN_W'(5);
+    return table_value;
+  endfunction
+
+  localparam cq_sustain_table_t SUSTAIN_WINDOW_MIN = sustain_table();
 
   typedef enum logic [1:0] {
     ARM_IDLE       = 2'd0,

@@ -27,11 +27,6 @@ constexpr double OPERATING_RATE = 0.003;
 // Bound on memory initialization after reset at full size
 constexpr uint64_t INIT_CYCLES = 8000;
 
-// Smallest window, by distance, that keeps up with one round per 96 cycles at
-// OPERATING_RATE with random weight classes, from window_sweep_d5. Window 1
-// keeps up only with every class 0.
-constexpr int SUSTAINED_WINDOW[6] = {0, 0, 0, 2, 0, 2};
-
 // -----------------------------------------------------------------------------
 // Common steps
 // -----------------------------------------------------------------------------
@@ -578,7 +573,7 @@ void reconfig_d5(Harness& h) {
   for (int change = 0; change < changes; change++) {
     wait_shadow_free(h, 100000);
     const int next_distance = h.random.chance(0.5) ? 3 : 5;
-    const int window = h.random.range(SUSTAINED_WINDOW[next_distance], next_distance);
+    const int window = h.random.range(static_cast<int>(cq_sustain_window_min(next_distance)), next_distance);
     windows_used[next_distance][window]++;
     cqm::Bank bank = h.default_bank(next_distance, window);
     mask_activation(h, bank, distance);

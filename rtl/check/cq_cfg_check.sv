@@ -29,6 +29,7 @@ module cq_cfg_check
     input logic                                           start_validation,
     input logic                                           abort_validation,
     input logic                                           validate_done,
+    input cq_reject_e                                     validate_reason,
     input logic                                           reject,
     input cq_reject_e                                     reject_reason,
     input logic                                           activation,
@@ -134,6 +135,54 @@ module cq_cfg_check
   else $error("rejection without a reason");
 
   // ===========================================================================
+  // Sustained window range
+  // ===========================================================================
+  logic [GEOMETRY_W-1:0] armed_distance;
+  logic [GEOMETRY_W-1:0] armed_window;
+  logic                  armed_geometry_legal;
+  logic                  armed_sustained;
+
+  assign armed_distance = distance[armed_bank];
+  assign armed_window = window[armed_bank];
+  assign armed_geometry_legal = armed_distance[0] &&
+      (armed_distance >= GEOMETRY_W'(MIN_DISTANCE)) &&
+      (armed_distance <= GEOMETRY_W'(MAX_DISTANCE)) && (armed_window != '0) &&
+      (armed_window <= GEOMETRY_W'(MAX_DISTANCE));
+  assign armed_sustained = (SUSTAIN_W'(armed_window) >=
+      SUSTAIN_WINDOW_MIN[SUSTAIN_W'(armed_distance)]);
+
+  // Every legal distance keeps w = d inside the range
+  for (genvar d = MIN_DISTANCE; d <= MAX_DISTANCE; d += 2) begin : g_sustain_table
+    if (SUSTAIN_WINDOW_MIN[d] == '0 || SUSTAIN_WINDOW_MIN[d] > SUSTAIN_W'(d)) begin : g_bad
+      $error("SUSTAIN_WINDOW_MIN excludes w = d at d = %0d", d);
+    end
+  end
+
+  short_window_rejected :
+  assert property (validate_done && armed_geometry_legal && !armed_sustained |->
+      validate_reason == REJECT_SUSTAIN)
+  else
+    $error(
+        "window %0d below the sustained range at d = %0d not rejected with SUSTAIN",
+        armed_window,
+        armed_distance
+    );
+
+  sustain_reason_exact :
+  assert property (validate_done && validate_reason == REJECT_SUSTAIN |->
+      armed_geometry_legal && !armed_sustained)
+  else $error("SUSTAIN reported for window %0d at d = %0d", armed_window, armed_distance);
+
+  pending_bank_sustained :
+  assert property (arm_state == ARM_PENDING |-> armed_sustained)
+  else
+    $error(
+        "pending bank has window %0d below the sustained range at d = %0d",
+        armed_window,
+        armed_distance
+    );
+
+  // ===========================================================================
   // Bank locks and outstanding rounds
   // ===========================================================================
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -205,6 +254,7 @@ bind cq_cfg cq_cfg_check #(
     .start_validation(start_validation),
     .abort_validation(abort_validation),
     .validate_done   (validate_done),
+    .validate_reason (validate_reason),
     .reject          (reject),
     .reject_reason   (reject_reason),
     .activation      (activation),

@@ -395,6 +395,12 @@ module cq_cover_points
   cover property (reject && reject_reason == REJECT_BUSY);
 
   // ===========================================================================
+  // Sustained window range
+  // ===========================================================================
+  cover_reject_sustain :
+  cover property (reject && reject_reason == REJECT_SUSTAIN);
+
+  // ===========================================================================
   // Sequence and pool
   // ===========================================================================
   cover_gap_largest :

@@ -63,6 +63,7 @@ module cq_cfg_validate
   // ===========================================================================
   logic                    distance_bad_q;
   logic                    window_bad_q;
+  logic                    sustain_bad_q;
   logic [    RowCount-1:0] x_row_present_q;
   logic [    RowCount-1:0] z_row_present_q;
   logic [      KCount-1:0] x_k_present_q;
@@ -77,6 +78,7 @@ module cq_cfg_validate
       distance_bad_q <= !distance[0] || (distance < GEOMETRY_W'(MIN_DISTANCE)) ||
           (distance > GEOMETRY_W'(MAX_DISTANCE));
       window_bad_q <= (window == '0) || (window > GEOMETRY_W'(MAX_DISTANCE));
+      sustain_bad_q <= (SUSTAIN_W'(window) < SUSTAIN_WINDOW_MIN[SUSTAIN_W'(distance)]);
 
       for (int row = 0; row < RowCount; row++) begin
         x_row_present_q[row] <= (GEOMETRY_W'(row) <= distance);
@@ -174,6 +176,8 @@ module cq_cfg_validate
       reason = REJECT_DISTANCE;
     end else if (window_bad_q) begin
       reason = REJECT_WINDOW;
+    end else if (sustain_bad_q) begin
+      reason = REJECT_SUSTAIN;
     end else if (mask_bad_q) begin
       reason = REJECT_MASK;
     end else if (cut_bad_q) begin

@@ -87,6 +87,7 @@ extern "C" {
 #define CQ_REJECT_PENDING     5u
 #define CQ_REJECT_LATE        6u
 #define CQ_REJECT_BUSY        7u
+#define CQ_REJECT_SUSTAIN     8u
 
 // -----------------------------------------------------------------------------
 // EPOCH fields
@@ -194,6 +195,22 @@ static inline uint32_t cq_qubit_max(uint32_t max_distance) {
 // Beats of a record at run distance d
 static inline uint32_t cq_record_beats(uint32_t distance) {
   return (CQ_RECORD_HEADER_BITS + 2u * distance * distance + 63u) / 64u;
+}
+
+// Smallest window accepted at distance d, SUSTAIN_WINDOW_MIN of cq_pkg.
+// Zero for a distance that is rejected for its own sake.
+static inline uint32_t cq_sustain_window_min(uint32_t distance) {
+  switch (distance) {
+    case 3:  return 3u;
+    case 5:  return 3u;
+    case 7:  return 3u;
+    case 9:  return 3u;
+    case 11: return 4u;
+    case 13: return 4u;
+    case 15: return 5u;
+    case 17: return 5u;
+    default: return 0u;
+  }
 }
 
 // -----------------------------------------------------------------------------
