@@ -4,7 +4,9 @@
 
 module cq_frame_check
   import cq_pkg::*;
-(
+#(
+    parameter int STORE_LATENCY = SRAM_LATENCY + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,6 +32,7 @@ module cq_frame_check
     input logic [FRAME_BUFFERS-1:0][LAYER_W-1:0] buffer_count,
 
     // buffer RAM ports
+    input logic [FRAME_BUFFERS-1:0] store_ready,
     input logic [FRAME_BUFFERS-1:0] store_toggle,
     input logic [FRAME_BUFFERS-1:0] store_read,
     input logic [FRAME_BUFFERS-1:0] store_out_valid,
@@ -128,6 +131,18 @@ module cq_frame_check
     one_access :
     assert property (!(store_toggle[b] && store_read[b]))
     else $error("toggle and read on one buffer port");
+
+    access_after_sweep :
+    assert property (store_toggle[b] || store_read[b] |-> store_ready[b])
+    else $error("buffer %0d accessed during its sweep", b);
+
+    read_returns :
+    assert property (store_read[b] |-> ##STORE_LATENCY store_out_valid[b])
+    else $error("buffer %0d read data missing %0d cycles after the request", b, STORE_LATENCY);
+
+    data_was_requested :
+    assert property (store_out_valid[b] |-> $past(store_read[b], STORE_LATENCY))
+    else $error("buffer %0d read data without a request", b);
   end
 
   return_aligned :
@@ -192,7 +207,9 @@ module cq_frame_check
 
 endmodule
 
-bind cq_frame cq_frame_check u_frame_check (
+bind cq_frame cq_frame_check #(
+    .STORE_LATENCY(StoreLatency)
+) u_frame_check (
     .clk                (clk),
     .rst_n              (rst_n),
     .commit_valid       (commit_if.valid),
@@ -212,10 +229,11 @@ bind cq_frame cq_frame_check u_frame_check (
     .done               ({zframe_if.done, xframe_if.done}),
     .decode_buffer      (decode_buffer),
     .buffer_count       (buffer_count),
+    .store_ready        (store_ready),
     .store_toggle       (store_toggle),
     .store_read         (store_read),
     .store_out_valid    (store_out_valid),
-    .return_valid       (return_valid[SRAM_LATENCY-1]),
+    .return_valid       (return_valid[StoreLatency-1]),
     .prefetch_push_ready(prefetch_push_ready),
     .head_valid         (record_if.head_valid),
     .head_ready         (record_if.head_ready),

@@ -28,6 +28,14 @@ module cq_window_check
     input logic               release_window,
     input logic [LAYER_W-1:0] decode_commit,
 
+    // RAM requests, pool and ring
+    input logic                            pool_read,
+    input logic                            pool_copying,
+    input logic [ GRAPHS-1:0]              ring_read,
+    input logic [ GRAPHS-1:0][LAYER_W-1:0] ring_read_slice,
+    input logic [ GRAPHS-1:0][LAYER_W-1:0] ring_read_layer,
+    input logic [LAYER_W-1:0]              decode_layers,
+
     // commit rounds
     input logic      commit_valid,
     input logic      commit_ready,
@@ -135,6 +143,22 @@ module cq_window_check
   free_after_copy :
   assert property (free |-> copies_open > 0)
   else $error("pool slot freed without a copy");
+
+  // ===========================================================================
+  // RAM requests
+  // ===========================================================================
+
+  pool_read_in_copy :
+  assert property (pool_read == pool_copying)
+  else $error("pool read enable out of step with the copy state");
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_ring
+    ring_read_in_window :
+    assert property (ring_read[g] |->
+        decode_active && ring_read_layer[g] < decode_layers &&
+        ring_read_slice[g] < LAYER_W'(LAYER_MAX))
+    else $error("ring read of layer %0d outside the window", ring_read_layer[g]);
+  end
 
   // ===========================================================================
   // Commit rounds
@@ -267,6 +291,12 @@ bind cq_window cq_window_check u_window_check (
     .decode_active(decode_active),
     .release_window(release_window),
     .decode_commit(decode_commit),
+    .pool_read(desc_if.read_enable),
+    .pool_copying(u_load.state == u_load.LOAD_COPY),
+    .ring_read(ring_read),
+    .ring_read_slice(ring_read_slice),
+    .ring_read_layer({g_graph[1].u_stream.read_layer_q, g_graph[0].u_stream.read_layer_q}),
+    .decode_layers(decode_geometry.layers),
     .commit_valid(commit_if.valid),
     .commit_ready(commit_if.ready),
     .commit_round(commit_if.round),

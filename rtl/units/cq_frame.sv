@@ -23,12 +23,16 @@ module cq_frame
   localparam int OffsetW = $clog2(BEAT_W);
   localparam int BitW = $clog2(RECORD_BITS);
   localparam int DenseW = $clog2(QUBIT_MAX);
-  localparam int PrefetchDepth = 4;
+  localparam int PrefetchDepth = 5;
   localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int FrameX = 0;
   localparam int FrameZ = 1;
 
-  // A toggle reaches the RAM port and the logical flip three cycles after its
+  // Store read data comes one cycle after SRAM_LATENCY, because the store
+  // registers every request ahead of its RAM
+  localparam int StoreLatency = SRAM_LATENCY + 1;
+
+  // A toggle reaches the store and the logical flip three cycles after its
   // handshake, so the release counts are delayed past that before a record
   // can be read.
   localparam int ReleaseDelay = 6;
@@ -398,10 +402,10 @@ module cq_frame
   logic      [      AddressW-1:0]             record_base;
   logic                                       beat_record_end;
   logic                                       beat_issue;
-  logic      [  SRAM_LATENCY-1:0]             return_valid;
-  logic      [  SRAM_LATENCY-1:0]             return_last;
-  logic      [  SRAM_LATENCY-1:0]             return_end;
-  logic      [  SRAM_LATENCY-1:0]             return_buffer;
+  logic      [  StoreLatency-1:0]             return_valid;
+  logic      [  StoreLatency-1:0]             return_last;
+  logic      [  StoreLatency-1:0]             return_end;
+  logic      [  StoreLatency-1:0]             return_buffer;
   logic      [PrefetchCountW-1:0]             inflight;
   logic      [PrefetchCountW-1:0]             prefetch_count;
   // Credits keep the prefetch FIFO from overflowing, and the checker asserts it
@@ -455,23 +459,23 @@ module cq_frame
       return_valid <= '0;
       inflight     <= '0;
     end else begin
-      return_valid <= {return_valid[SRAM_LATENCY-2:0], beat_issue};
-      if (beat_issue && !return_valid[SRAM_LATENCY-1]) inflight <= inflight + 1'b1;
-      else if (return_valid[SRAM_LATENCY-1] && !beat_issue) inflight <= inflight - 1'b1;
+      return_valid <= {return_valid[StoreLatency-2:0], beat_issue};
+      if (beat_issue && !return_valid[StoreLatency-1]) inflight <= inflight + 1'b1;
+      else if (return_valid[StoreLatency-1] && !beat_issue) inflight <= inflight - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    return_last   <= {return_last[SRAM_LATENCY-2:0], beat_record_end};
-    return_end    <= {return_end[SRAM_LATENCY-2:0], beat_wrap};
-    return_buffer <= {return_buffer[SRAM_LATENCY-2:0], beat_buffer};
+    return_last   <= {return_last[StoreLatency-2:0], beat_record_end};
+    return_end    <= {return_end[StoreLatency-2:0], beat_wrap};
+    return_buffer <= {return_buffer[StoreLatency-2:0], beat_buffer};
   end
 
   assign prefetch_in = '{
-          data: store_out_data[return_buffer[SRAM_LATENCY-1]],
-          last: return_last[SRAM_LATENCY-1],
-          buffer_end: return_end[SRAM_LATENCY-1],
-          buffer: return_buffer[SRAM_LATENCY-1]
+          data: store_out_data[return_buffer[StoreLatency-1]],
+          last: return_last[StoreLatency-1],
+          buffer_end: return_end[StoreLatency-1],
+          buffer: return_buffer[StoreLatency-1]
       };
 
   cq_fifo #(

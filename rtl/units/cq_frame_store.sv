@@ -65,56 +65,53 @@ module cq_frame_store
   // Operation pipeline
   // ===========================================================================
 
-  operation_t                issue;
-  operation_t                stage_one;
-  operation_t                stage_two;
-  write_t                    write_now;
-  write_t                    write_one;
-  write_t                    write_two;
-  logic       [  BEAT_W-1:0] ram_data;
-  logic       [  BEAT_W-1:0] current;
-  logic       [AddressW-1:0] ram_read_address;
-  logic                      ram_write;
-  logic       [AddressW-1:0] ram_write_address;
-  logic       [  BEAT_W-1:0] ram_write_data;
+  operation_t              request;
+  operation_t              stage_one;
+  operation_t              stage_two;
+  write_t                  write_now;
+  write_t                  write_one;
+  write_t                  write_two;
+  logic       [BEAT_W-1:0] ram_data;
+  logic       [BEAT_W-1:0] current;
 
-  always_comb begin
-    issue = '{
-        valid: toggle_valid || read_valid,
-        toggle: toggle_valid,
-        address: read_address,
-        offset: toggle_offset
-    };
-    if (toggle_valid) issue.address = toggle_address;
-  end
-
-  assign ram_read_address = issue.address;
-
+  // Every RAM input leaves a flop. The request register adds a cycle ahead
+  // of the RAM, and the sweep shares the write register with the operations.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      request.valid   <= 1'b0;
       stage_one.valid <= 1'b0;
       stage_two.valid <= 1'b0;
       write_now.valid <= 1'b0;
       write_one.valid <= 1'b0;
       write_two.valid <= 1'b0;
     end else begin
-      stage_one.valid <= issue.valid;
+      request.valid   <= toggle_valid || read_valid;
+      stage_one.valid <= request.valid;
       stage_two.valid <= stage_one.valid;
-      write_now.valid <= stage_two.valid;
+      write_now.valid <= sweeping || stage_two.valid;
       write_one.valid <= write_now.valid;
       write_two.valid <= write_one.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_one.toggle  <= issue.toggle;
-    stage_one.address <= issue.address;
-    stage_one.offset  <= issue.offset;
+    request.toggle  <= toggle_valid;
+    request.address <= toggle_valid ? toggle_address : read_address;
+    request.offset  <= toggle_offset;
+  end
+
+  // Sweep writes are forwarded like any other write, which is harmless
+  // because they carry the zeros the RAM will hold.
+  always_ff @(posedge clk) begin
+    stage_one.toggle  <= request.toggle;
+    stage_one.address <= request.address;
+    stage_one.offset  <= request.offset;
     stage_two.toggle  <= stage_one.toggle;
     stage_two.address <= stage_one.address;
     stage_two.offset  <= stage_one.offset;
-    write_now.address <= stage_two.address;
-    write_now.data    <= stage_two.toggle ? (current ^ (BEAT_W'(1) << stage_two.offset)) : '0;
+    write_now.address <= sweeping ? sweep_address : stage_two.address;
+    if (sweeping || !stage_two.toggle) write_now.data <= '0;
+    else write_now.data <= current ^ (BEAT_W'(1) << stage_two.offset);
     write_one.address <= write_now.address;
     write_one.data    <= write_now.data;
     write_two.address <= write_one.address;
@@ -130,28 +127,24 @@ module cq_frame_store
     if (write_now.valid && write_now.address == stage_two.address) current = write_now.data;
   end
 
-  assign out_valid         = stage_two.valid && !stage_two.toggle;
-  assign out_data          = current;
+  assign out_valid = stage_two.valid && !stage_two.toggle;
+  assign out_data  = current;
 
   // ===========================================================================
   // RAM
   // ===========================================================================
-
-  assign ram_write         = sweeping || write_now.valid;
-  assign ram_write_address = sweeping ? sweep_address : write_now.address;
-  assign ram_write_data    = sweeping ? '0 : write_now.data;
 
   cq_sram_2p #(
       .WORDS(WORDS),
       .WIDTH(BEAT_W)
   ) u_ram (
       .clk          (clk),
-      .read_enable  (issue.valid),
-      .read_address (ram_read_address),
+      .read_enable  (request.valid),
+      .read_address (request.address),
       .read_data    (ram_data),
-      .write_enable (ram_write),
-      .write_address(ram_write_address),
-      .write_data   (ram_write_data)
+      .write_enable (write_now.valid),
+      .write_address(write_now.address),
+      .write_data   (write_now.data)
   );
 
 endmodule

@@ -52,6 +52,7 @@ module cq_window_load
   logic        [           POOL_W-1:0]                 copy_slot;
   logic        [       BEAT_IDX_W-1:0]                 copy_word;
   logic        [          LAYER_W-1:0]                 copy_slice;
+  logic                                                copy_active;
 
   cq_round_t                                           hole_next;
   logic        [     HOLE_COUNT_W-1:0]                 hole_left;
@@ -168,7 +169,18 @@ module cq_window_load
     end
   end
 
-  assign read_enable = (state == LOAD_COPY);
+  // The pool read enable has a flop of its own that follows state == LOAD_COPY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_active <= 1'b0;
+    end else if (accept && !desc.hole) begin
+      copy_active <= 1'b1;
+    end else if (last_issue) begin
+      copy_active <= 1'b0;
+    end
+  end
+
+  assign read_enable = copy_active;
   assign read_slot   = copy_slot;
   assign read_word   = copy_word;
 

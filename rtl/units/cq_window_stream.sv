@@ -36,7 +36,9 @@ module cq_window_stream
   // Types and constants
   // ===========================================================================
 
-  localparam int LayerDepth = 4;
+  // One credit more than the request, RAM and mask stages, so a layer can
+  // be requested every cycle
+  localparam int LayerDepth = 5;
   localparam int OutDepth = 4;
   localparam int LayerCountW = $clog2(LayerDepth + 1);
   localparam int OutCountW = $clog2(OutDepth + 1);
@@ -82,6 +84,9 @@ module cq_window_stream
   logic         [ LayerCountW-1:0]              inflight;
   logic         [ LayerCountW-1:0]              layer_count;
   logic                                         issue;
+  logic                                         read_enable_q;
+  logic         [     LAYER_W-1:0]              read_slice_q;
+  logic         [     LAYER_W-1:0]              read_layer_q;
 
   logic         [SRAM_LATENCY-1:0]              return_valid;
   logic         [SRAM_LATENCY-1:0][LAYER_W-1:0] return_layer;
@@ -104,8 +109,8 @@ module cq_window_stream
 
   assign issue_done = (issue_layer == layers);
   assign issue = running && !issue_done && ((inflight + layer_count) < LayerCountW'(LayerDepth));
-  assign read_enable = issue;
-  assign read_slice = issue_slice;
+  assign read_enable = read_enable_q;
+  assign read_slice = read_slice_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,13 +125,27 @@ module cq_window_stream
     end
   end
 
+  // Ring request registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_enable_q <= 1'b0;
+    end else begin
+      read_enable_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_slice_q <= issue_slice;
+    read_layer_q <= issue_layer;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       return_valid <= '0;
       mask_valid   <= 1'b0;
       inflight     <= '0;
     end else begin
-      return_valid <= {return_valid[SRAM_LATENCY-2:0], issue};
+      return_valid <= {return_valid[SRAM_LATENCY-2:0], read_enable_q};
       mask_valid   <= return_valid[SRAM_LATENCY-1];
       if (issue && !mask_valid) inflight <= inflight + 1'b1;
       else if (mask_valid && !issue) inflight <= inflight - 1'b1;
@@ -134,8 +153,8 @@ module cq_window_stream
   end
 
   always_ff @(posedge clk) begin
-    return_layer <= {return_layer[SRAM_LATENCY-2:0], issue_layer};
-    return_hole  <= {return_hole[SRAM_LATENCY-2:0], hole[issue_slice]};
+    return_layer <= {return_layer[SRAM_LATENCY-2:0], read_layer_q};
+    return_hole  <= {return_hole[SRAM_LATENCY-2:0], hole[read_slice_q]};
   end
 
   // Carries flip layer 0 before dead stabilizers are removed
