@@ -338,9 +338,10 @@ fall outside the smaller code, or the bank is rejected with MASK or CUT.
 The host writes the shadow bank and ``ACT_ROUND`` and then sets
 ``CTRL.ARM``. When that write completes in cycle ``T``, the arm state is
 VALIDATING in cycles ``T+1`` to ``T+4`` and, from cycle ``T+5``, PENDING if
-the bank is valid or IDLE with a rejection.
-The checks, in the order in which the first failure sets the reason code,
-are listed below.
+the bank is valid or IDLE with a rejection. Validation checks the distance,
+the window, the sustained range (section 5.6), the masks and the cuts, in
+that order, and the first failure sets the reason code. The reason codes are
+listed below.
 
 .. list-table:: Rejection reason codes
    :header-rows: 1
@@ -373,6 +374,9 @@ are listed below.
    * - 7
      - BUSY
      - the shadow bank still has rounds of an earlier epoch awaiting records
+   * - 8
+     - SUSTAIN
+     - window below ``SUSTAIN_WINDOW_MIN`` of the distance
 
 PENDING and BUSY are decided when ``CTRL.ARM`` is written, and a PENDING
 rejection leaves the armed bank as it was. LATE is decided by ingress as
@@ -419,6 +423,76 @@ changes nothing. ``ACT_ROUND`` is locked while the arm state is not IDLE.
 Every downstream unit reads configuration through the bank index of the
 round it is processing, so a record is decoded entirely under the epoch it
 carries.
+
+5.6 Sustained windows
+~~~~~~~~~~~~~~~~~~~~~
+
+The decoder sustains a window ``w`` at distance ``d`` at one round per 96
+cycles when ``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE``. A bank with a
+smaller window is rejected with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in
+``cq_pkg`` (``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the
+values below, and ``w = d`` is inside the range at every distance.
+
+.. list-table:: Smallest sustained window
+   :header-rows: 1
+
+   * - Distance
+     - 3
+     - 5
+     - 7
+     - 9
+     - 11
+     - 13
+     - 15
+     - 17
+   * - ``SUSTAIN_WINDOW_MIN``
+     - 3
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
+     - 5
+     - 5
+
+A window is in the range when the longest decode of a normal window of
+``2w`` layers at that distance takes at most ``w`` rounds (``96*w``
+cycles). The next window then finds the decoder idle, so a record waits at
+most half of the one-window stall bound and the other half is the margin.
+The decode time runs from the dispatch of the window to the release of both
+graphs. It was measured in the window sweep run (``window_sweep_d5``) over
+1,000 rounds at 0.3 % with every weight class 0, with a temporary trace of
+the dispatch and release in ``cq_window`` and the table lowered to 1 so that
+every window could be armed. The longest decodes measured on this revision
+are listed below, in cycles. Windows above the distance were not run.
+
+.. list-table:: Longest decode of a normal window, every class 0
+   :header-rows: 1
+
+   * - Distance
+     - w = 1
+     - w = 2
+     - w = 3
+     - w = 4
+     - w = 5
+   * - 3
+     - 239
+     - 248
+     - 272
+     - not run
+     - not run
+   * - 5
+     - 279
+     - 439
+     - 346
+     - 349
+     - 355
+
+Distances above 5 were not measured, because the reduced build stops at 5.
+The decode time rises with the distance, so 7 and 9 take the value of 5.
+The values from 11 to 17 are provisional and not derived from a
+measurement. The whole table must be derived again whenever the engine
+changes.
 
 6 Register Map
 --------------
