@@ -269,3 +269,11 @@ macros of at most 1,024 words and build arrays of at most 4,096 bits from
 flops. Per-decode state is made valid by generation tags, never by sweeping
 a RAM, and every RAM whose contents steer control is swept once after
 reset.
+
+In ``cq_window`` and ``cq_frame`` every address, enable and data input of a
+wrapper is driven straight from a flop, and so is the pool read that
+``cq_window`` requests from ``cq_ingress``. The ring and record store
+requests are registered one cycle ahead of the RAM, so ring layers reach the
+defect stream and record beats reach the prefetch FIFO ``SRAM_LATENCY + 1``
+cycles after the request is decided. The sweep of the record store shares
+the write register with the toggles.

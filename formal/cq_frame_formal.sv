@@ -378,9 +378,9 @@ module cq_frame_formal
   logic [       FRAME_BUFFERS-1:0] drained;
   logic [       FRAME_BUFFERS-1:0] reading;
   logic                            older_buffer;
-  logic [                     5:0] marker_valid;
-  logic [                     5:0] marker_buffer;
-  logic [FRAME_BUFFERS-1:0][  2:0] marker_count;
+  logic [                     7:0] marker_valid;
+  logic [                     7:0] marker_buffer;
+  logic [FRAME_BUFFERS-1:0][  3:0] marker_count;
   logic                            first_marker;
   logic                            first_marker_buffer;
 
@@ -391,25 +391,26 @@ module cq_frame_formal
   assign reading      = active & ~read;
   assign older_buffer = !decode_buffer;
 
-  // Flight order is the four prefetch entries from the oldest, then the two
-  // return stages, as sized in cq_frame
+  // Flight order is the five prefetch entries from the oldest, then the three
+  // return stages from the oldest, as sized in cq_frame
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      logic [1:0] index;
-      index            = 2'(u_frame.u_prefetch.read_index + 2'(j));
+    for (int j = 0; j < 5; j++) begin
+      logic [3:0] index;
+      index = 4'(u_frame.u_prefetch.read_index) + 4'(j);
+      if (index >= 4'd5) index = index - 4'd5;
       marker_valid[j]  = (3'(j) < u_frame.u_prefetch.count)
-                       && u_frame.u_prefetch.storage[index][1];
-      marker_buffer[j] = u_frame.u_prefetch.storage[index][0];
+                       && u_frame.u_prefetch.storage[3'(index)][1];
+      marker_buffer[j] = u_frame.u_prefetch.storage[3'(index)][0];
     end
-    marker_valid[4]  = u_frame.return_valid[1] && u_frame.return_end[1];
-    marker_buffer[4] = u_frame.return_buffer[1];
-    marker_valid[5]  = u_frame.return_valid[0] && u_frame.return_end[0];
-    marker_buffer[5] = u_frame.return_buffer[0];
+    for (int k = 0; k < 3; k++) begin
+      marker_valid[5+k]  = u_frame.return_valid[2-k] && u_frame.return_end[2-k];
+      marker_buffer[5+k] = u_frame.return_buffer[2-k];
+    end
 
     marker_count        = '0;
     first_marker        = 1'b0;
     first_marker_buffer = 1'b0;
-    for (int j = 0; j < 6; j++) begin
+    for (int j = 0; j < 8; j++) begin
       if (marker_valid[j]) begin
         marker_count[marker_buffer[j]] = marker_count[marker_buffer[j]] + 1'b1;
         if (!first_marker) first_marker_buffer = marker_buffer[j];
@@ -430,7 +431,7 @@ module cq_frame_formal
 
   for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_marker_invariant
     inv_markers : assert property (@(posedge clk)
-        !rst_n || marker_count[b] == 3'(active[b] && read[b] && !drained[b]));
+        !rst_n || marker_count[b] == 4'(active[b] && read[b] && !drained[b]));
 
     inv_drained_read : assert property (@(posedge clk) !rst_n || !drained[b] || read[b]);
 
@@ -438,12 +439,20 @@ module cq_frame_formal
         !rst_n || !(headed[b] || read[b] || drained[b] || complete[b]) || filled[b]);
   end
 
+  logic [3:0] prefetch_end;
+
+  always_comb begin
+    prefetch_end = 4'(u_frame.u_prefetch.read_index) + 4'(u_frame.u_prefetch.count);
+    if (prefetch_end >= 4'd5) prefetch_end = prefetch_end - 4'd5;
+  end
+
   inv_prefetch : assert property (@(posedge clk)
-      !rst_n || (u_frame.u_prefetch.count <= 3'(4)
-                 && u_frame.u_prefetch.write_index
-                    == 2'(u_frame.u_prefetch.read_index + 2'(u_frame.u_prefetch.count))
+      !rst_n || (u_frame.u_prefetch.count <= 3'(5)
+                 && u_frame.u_prefetch.read_index <= 3'(4)
+                 && 4'(u_frame.u_prefetch.write_index) == prefetch_end
                  && u_frame.inflight == 3'(u_frame.return_valid[0]) + 3'(u_frame.return_valid[1])
-                 && u_frame.inflight + u_frame.u_prefetch.count <= 3'(4)));
+                                        + 3'(u_frame.return_valid[2])
+                 && 4'(u_frame.inflight) + 4'(u_frame.u_prefetch.count) <= 4'(5)));
 
   inv_marker_order : assert property (@(posedge clk)
       !rst_n || marker_count[0] == '0 || marker_count[1] == '0 || first_marker_buffer == older_buffer);
