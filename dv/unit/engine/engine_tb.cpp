@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <chrono>
 #include <cstdlib>
 #include <cstdio>
 #include <map>
@@ -64,7 +65,10 @@ struct Observed {
   std::set<int>    carries;
   int              steps       = 0;
   uint64_t         cycles      = 0;
+  uint64_t         grow_cycles = 0;
   uint64_t         uf_requests = 0;
+  uint64_t         lane_fires  = 0;
+  uint64_t         peel_fires  = 0;
   bool             finished    = false;
   std::vector<std::string> problems;
 };
@@ -105,6 +109,7 @@ class Bench {
     int grow_dones = 0, peel_dones = 0;
     bool done_seen = false;
     uint64_t done_cycle = 0;
+    uint64_t grow_cycle = 0;
     bool reached_commit = false;
 
     auto problem = [&seen, this](const std::string& text) {
@@ -171,10 +176,11 @@ class Bench {
         if (done_seen) problem("carry after done");
         if (!seen.carries.erase(pos)) seen.carries.insert(pos);
       }
-      seen.uf_requests += __builtin_popcount(static_cast<unsigned>(dut_->uf_lane_fire));
-      if (dut_->uf_peel_fire) seen.uf_requests++;
+      seen.lane_fires += __builtin_popcount(static_cast<unsigned>(dut_->uf_lane_fire));
+      if (dut_->uf_peel_fire) seen.peel_fires++;
 
       if (dut_->grow_done) {
+        if (grow_dones == 0) grow_cycle = cycle;
         grow_dones++;
         if (phase != 1) problem("grow done while streaming");
       }
@@ -212,7 +218,9 @@ class Bench {
     if (grow_dones != 1) problem("grow done pulsed " + std::to_string(grow_dones) + " times");
     if (peel_dones != 1 && done_seen) problem("peel done pulsed " + std::to_string(peel_dones) + " times");
     seen.finished = done_seen;
-    seen.cycles   = done_seen ? done_cycle - start : cycle - start;
+    seen.cycles      = done_seen ? done_cycle - start : cycle - start;
+    seen.grow_cycles = grow_dones > 0 ? grow_cycle - start : seen.cycles;
+    seen.uf_requests = seen.lane_fires + seen.peel_fires;
     return seen;
   }
 
@@ -417,7 +425,7 @@ std::string toggle_text(const Toggle& toggle) {
   return "(" + std::to_string(toggle.layer) + "," + std::to_string(toggle.row) + "," + std::to_string(toggle.col) + ")";
 }
 
-bool check(Bench& bench, const Decode& decode, Tally& tally) {
+bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nullptr) {
   EngineResult expect;
   std::vector<std::string> problems;
   try {
@@ -445,6 +453,7 @@ bool check(Bench& bench, const Decode& decode, Tally& tally) {
       if (!expect.carries.count(pos)) problems.push_back("extra carry " + std::to_string(pos));
   }
 
+  if (kept) *kept = seen;
   tally.decodes++;
   tally.cycles   += seen.cycles;
   tally.requests += seen.uf_requests;
@@ -464,6 +473,206 @@ bool check(Bench& bench, const Decode& decode, Tally& tally) {
   return false;
 }
 
+// -----------------------------------------------------------------------------
+// Directed stimulus helpers
+// -----------------------------------------------------------------------------
+constexpr int BANK_STRIDE  = 5;
+constexpr int ROOT_BANKS   = 8;
+constexpr int ROUND_CYCLES = 96;
+
+enum Direction { NW = 0, NE = 1, SW = 2, SE = 3, DOWN = 4, UP = 5 };
+
+int vertex_address(int graph, const Vertex& v) {
+  return v.layer * SIZES.stab_max + cqm::stab_pos(SIZES, graph, v.row, v.k);
+}
+
+int root_bank(int address) { return (address + BANK_STRIDE * (address >> 3)) % ROOT_BANKS; }
+
+int column_of(int graph, const Vertex& v) { return cqm::stab_column(graph, v.row, v.k); }
+
+// Qubit of a spatial local edge, as its fixed index
+int edge_qubit(int graph, const Vertex& v, int direction) {
+  int row = v.row - (direction < SW ? 1 : 0);
+  int col = column_of(graph, v) - (direction == NW || direction == SW ? 1 : 0);
+  return row * MAX_DISTANCE + col;
+}
+
+bool edge_present(int graph, int distance, const Vertex& v, int direction) {
+  int row = v.row - (direction < SW ? 1 : 0);
+  int col = column_of(graph, v) - (direction == NW || direction == SW ? 1 : 0);
+  return row >= 0 && row < distance && col >= 0 && col < distance;
+}
+
+// Other end of a local edge, false for a boundary or an absent edge
+bool neighbor(const Bank& bank, int graph, const Geometry& geometry, const Vertex& v, int direction, Vertex& out) {
+  int distance = geometry.distance;
+  if (direction == DOWN || direction == UP) {
+    out = Vertex{v.layer + (direction == UP ? 1 : -1), v.row, v.k};
+    return out.layer >= 0 && out.layer < geometry.layers;
+  }
+  int i = v.row + (direction < SW ? -1 : 1);
+  int j = column_of(graph, v) + (direction == NW || direction == SW ? -1 : 1);
+  if (!edge_present(graph, distance, v, direction)) return false;
+  if (!plaquette_exists(graph, distance, i, j)) return false;
+  out = vertex_at(graph, v.layer, i, j);
+  return live(bank, graph, distance, cqm::stab_pos(SIZES, graph, out.row, out.k));
+}
+
+std::vector<Vertex> neighbors(const Bank& bank, int graph, const Geometry& geometry, const Vertex& v) {
+  std::vector<Vertex> list;
+  Vertex other;
+  for (int direction = NW; direction <= UP; direction++)
+    if (neighbor(bank, graph, geometry, v, direction, other)) list.push_back(other);
+  return list;
+}
+
+// Live vertex nearest the middle of the patch in one layer
+Vertex central_vertex(const Bank& bank, int graph, int distance, int layer, int offset) {
+  int target = distance / 2 + offset;
+  Vertex best{layer, 0, 0};
+  int best_gap = 1 << 20;
+  for (int p = 0; p < SIZES.stab_max; p++) {
+    if (!live(bank, graph, distance, p)) continue;
+    Vertex v{layer, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)};
+    int gap = std::abs(v.row - target) + std::abs(column_of(graph, v) - target);
+    if (gap < best_gap) {
+      best_gap = gap;
+      best     = v;
+    }
+  }
+  return best;
+}
+
+// Live vertex with a boundary edge, by index in address order of one layer
+Vertex boundary_vertex(const Bank& bank, int graph, int distance, int layer, int index) {
+  Vertex found{layer, 0, 0};
+  for (int p = 0; p < SIZES.stab_max; p++) {
+    if (!live(bank, graph, distance, p)) continue;
+    Vertex v{layer, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)};
+    if (!next_to_boundary(graph, distance, v.row, column_of(graph, v))) continue;
+    found = v;
+    if (index-- == 0) break;
+  }
+  return found;
+}
+
+void uniform_classes(Bank& bank, int spatial, int time) {
+  for (int g = 0; g < 2; g++) {
+    for (int n = 0; n < SIZES.qubit_max; n++)
+      if (n / MAX_DISTANCE < bank.distance && n % MAX_DISTANCE < bank.distance) bank.spatial_class[g][n] = spatial;
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (cqm::pos_present(SIZES, g, bank.distance, p)) bank.time_class[g][p] = time;
+  }
+}
+
+void random_classes(std::mt19937_64& rng, Bank& bank) {
+  for (int g = 0; g < 2; g++) {
+    for (int n = 0; n < SIZES.qubit_max; n++)
+      if (n / MAX_DISTANCE < bank.distance && n % MAX_DISTANCE < bank.distance)
+        bank.spatial_class[g][n] = static_cast<uint8_t>(rng() % 4);
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (cqm::pos_present(SIZES, g, bank.distance, p)) bank.time_class[g][p] = static_cast<uint8_t>(rng() % 4);
+  }
+}
+
+Decode directed(const std::string& name, int graph, int distance, int window, const Geometry& geometry) {
+  Decode decode;
+  decode.name     = name;
+  decode.graph    = graph;
+  decode.bank     = plain_bank(distance, window);
+  decode.geometry = geometry;
+  decode.limit    = 50000;
+  return decode;
+}
+
+Geometry closed_window(int distance, int layers) {
+  return make_geometry(distance, layers, layers, cqm::TOP_CLOSED, true);
+}
+
+std::vector<Vertex> all_vertices(const Bank& bank, int graph, const Geometry& geometry) {
+  std::vector<Vertex> list;
+  for (int t = 0; t < geometry.layers; t++)
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (live(bank, graph, geometry.distance, p))
+        list.push_back(Vertex{t, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
+  return list;
+}
+
+// -----------------------------------------------------------------------------
+// Phenomenological noise
+// -----------------------------------------------------------------------------
+// The round before the window has no measurement flip, because in a stream
+// the carry of the previous window would have cancelled its event.
+std::vector<Vertex> noise_defects(std::mt19937_64& rng, int graph, int distance, int layers, double rate) {
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::vector<std::vector<char>> events(layers, std::vector<char>(SIZES.stab_max, 0));
+  auto toggle = [&](int t, int i, int j) {
+    if (!plaquette_exists(graph, distance, i, j)) return;
+    Vertex v = vertex_at(graph, t, i, j);
+    events[t][cqm::stab_pos(SIZES, graph, v.row, v.k)] ^= 1;
+  };
+
+  // data qubits
+  for (int t = 0; t < layers; t++)
+    for (int r = 0; r < distance; r++)
+      for (int c = 0; c < distance; c++) {
+        if (uniform(rng) >= rate) continue;
+        toggle(t, r, c);
+        toggle(t, r, c + 1);
+        toggle(t, r + 1, c);
+        toggle(t, r + 1, c + 1);
+      }
+
+  // measurements
+  for (int p = 0; p < SIZES.stab_max; p++) {
+    if (!cqm::pos_present(SIZES, graph, distance, p)) continue;
+    bool previous = false;
+    for (int t = 0; t < layers; t++) {
+      bool flip = uniform(rng) < rate;
+      events[t][p] ^= static_cast<char>(flip != previous);
+      previous = flip;
+    }
+  }
+
+  std::vector<Vertex> defects;
+  for (int t = 0; t < layers; t++)
+    for (int p = 0; p < SIZES.stab_max; p++)
+      if (events[t][p]) defects.push_back(Vertex{t, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
+  return defects;
+}
+
+// -----------------------------------------------------------------------------
+// Cycle figures
+// -----------------------------------------------------------------------------
+struct Figures {
+  int      windows     = 0;
+  uint64_t grow        = 0;
+  uint64_t peel        = 0;
+  uint64_t total       = 0;
+  uint64_t grow_worst  = 0;
+  uint64_t peel_worst  = 0;
+  uint64_t total_worst = 0;
+  uint64_t requests    = 0;
+  double   rate_worst  = 0;
+
+  void add(const Observed& seen) {
+    if (!seen.finished) return;
+    uint64_t peel_cycles = seen.cycles - seen.grow_cycles;
+    windows++;
+    grow  += seen.grow_cycles;
+    peel  += peel_cycles;
+    total += seen.cycles;
+    grow_worst  = std::max(grow_worst, seen.grow_cycles);
+    peel_worst  = std::max(peel_worst, peel_cycles);
+    total_worst = std::max(total_worst, seen.cycles);
+    requests += seen.uf_requests;
+    if (seen.cycles > 0) rate_worst = std::max(rate_worst, static_cast<double>(seen.uf_requests) / seen.cycles);
+  }
+
+  double mean(uint64_t sum) const { return windows ? static_cast<double>(sum) / windows : 0.0; }
+  double rate() const { return total ? static_cast<double>(requests) / total : 0.0; }
+};
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -476,6 +685,7 @@ int main(int argc, char** argv) {
   // Mutant runs stop at the first problem instead of finishing every case
   fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
   Bench bench(context.get());
+  auto started = std::chrono::steady_clock::now();
 
   int passed = 0, failed = 0;
   auto verdict = [&](const std::string& name, const Tally& tally) {
@@ -661,6 +871,308 @@ int main(int argc, char** argv) {
     verdict("engine_open_top_w1", tally);
   }
 
+  // ---------------------------------------------------------------------------
+  // Four lanes on one root-table bank
+  // ---------------------------------------------------------------------------
+  // The four defects are the whole stream, so the first pass, and every pass
+  // while they keep an edge that is not full, pops them as one group. Their
+  // four lane requests then go to the same bank in one cycle.
+  {
+    Tally tally;
+    for (int distance : {5, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int bank_index = 0; bank_index < ROOT_BANKS; bank_index++)
+          for (int weight : {0, 2}) {
+            Decode decode = directed("one bank " + std::to_string(bank_index), graph, distance, 3,
+                                     closed_window(distance, 6));
+            uniform_classes(decode.bank, weight, weight);
+
+            // spread them out first, fall back to any vertices of the bank
+            for (bool spread : {true, false}) {
+              decode.defects.clear();
+              std::set<Vertex> near;
+              for (const Vertex& v : all_vertices(decode.bank, graph, decode.geometry)) {
+                if (decode.defects.size() == 4) break;
+                if (root_bank(vertex_address(graph, v)) != bank_index) continue;
+                if (spread && near.count(v)) continue;
+                decode.defects.push_back(v);
+                for (const Vertex& n : neighbors(decode.bank, graph, decode.geometry, v)) {
+                  near.insert(n);
+                  for (const Vertex& m : neighbors(decode.bank, graph, decode.geometry, n)) near.insert(m);
+                }
+              }
+              if (decode.defects.size() == 4) break;
+            }
+            check(bench, decode, tally);
+          }
+    verdict("engine_lanes_one_bank", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Four requests ending at one root
+  // ---------------------------------------------------------------------------
+  // Five defects joined by class-0 edges form one odd cluster in the first
+  // step while every other edge is class 1. All five stay in the FIFO in
+  // ascending order, so the next pass pops four members of the one cluster
+  // together and each lane's find walks to the same root. The cluster starts
+  // at the patch edge so that it stops at the boundary within a few steps.
+  {
+    Tally tally;
+    for (int distance : {9, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int index : {0, 3, 6})
+          for (int shape = 0; shape < 2; shape++) {
+            Decode decode = directed(shape ? "one root chain" : "one root column", graph, distance, 4,
+                                     closed_window(distance, 8));
+            Vertex start = boundary_vertex(decode.bank, graph, distance, 1, index);
+            if (shape == 0) {
+              uniform_classes(decode.bank, 1, 0);
+              for (int t = 0; t < 5; t++) decode.defects.push_back(Vertex{1 + t, start.row, start.k});
+            } else {
+              uniform_classes(decode.bank, 0, 1);
+              start.layer = 3;
+              decode.defects.push_back(start);
+
+              // diagonal chain, turning where the patch ends
+              Vertex at = start;
+              while (decode.defects.size() < 5) {
+                Vertex next;
+                int direction = SE;
+                for (int turn : {SE, SW, NE, NW}) {
+                  direction = turn;
+                  if (neighbor(decode.bank, graph, decode.geometry, at, turn, next) &&
+                      std::find(decode.defects.begin(), decode.defects.end(), next) == decode.defects.end())
+                    break;
+                  direction = -1;
+                }
+                if (direction < 0) break;
+                decode.defects.push_back(next);
+                at = next;
+              }
+            }
+            check(bench, decode, tally);
+          }
+    verdict("engine_lanes_one_root", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // One edge grown from both ends
+  // ---------------------------------------------------------------------------
+  // The two ends of one edge are the only defects, so they are popped
+  // together and two lanes add support to that edge in the same cycle. At
+  // class 3 this repeats for four passes before the edge is full. A dead
+  // qubit on the shared edge makes it full from both lanes at once.
+  {
+    Tally tally;
+    for (int distance : {5, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int direction = NW; direction <= DOWN; direction++)
+          for (int variant = 0; variant < 3; variant++) {
+            bool dead = variant == 2;
+            if (dead && direction == DOWN) continue;
+            Decode decode = directed("both ends", graph, distance, 3, closed_window(distance, 6));
+            int weight_class = variant == 0 ? 1 : variant == 1 ? 3 : 2;
+            uniform_classes(decode.bank, weight_class, weight_class);
+            Vertex v = central_vertex(decode.bank, graph, distance, 3, 0);
+            Vertex other;
+            if (!neighbor(decode.bank, graph, decode.geometry, v, direction, other)) continue;
+            if (dead) decode.bank.dead_qubit[edge_qubit(graph, v, direction)] = true;
+            decode.defects = {v, other};
+            check(bench, decode, tally);
+          }
+    verdict("engine_edge_both_ends", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Vertex and neighbor in one pop group
+  // ---------------------------------------------------------------------------
+  // Defects v and w pair up over a class-0 edge in the first step and go
+  // inactive. Defect u is a neighbor of v across a class-1 edge. The three
+  // defects are popped as one group, so in the second and third pass the lane
+  // of u grows the u-v edge while the lane of v reads the inactive cluster of
+  // v, and in the third pass that edge becomes full and joins the clusters.
+  // A vertex at the patch edge ends growth at the boundary soon after.
+  {
+    Tally tally;
+    for (int distance : {9, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int index : {0, 4})
+          for (int direction = NW; direction <= UP; direction++) {
+            if (direction == DOWN) continue;
+            Decode decode = directed("neighbor group", graph, distance, 4, closed_window(distance, 7));
+            Vertex u, v, w;
+            if (direction == UP) {
+              // pair across a spatial edge, u above v across a time edge
+              uniform_classes(decode.bank, 1, 1);
+              v = boundary_vertex(decode.bank, graph, distance, 3, index);
+              int pair = NW;
+              while (pair <= SE && !neighbor(decode.bank, graph, decode.geometry, v, pair, w)) pair++;
+              if (pair > SE) continue;
+              decode.bank.spatial_class[graph][edge_qubit(graph, v, pair)] = 0;
+              u = Vertex{v.layer + 1, v.row, v.k};
+            } else {
+              uniform_classes(decode.bank, 1, 0);
+              u = boundary_vertex(decode.bank, graph, distance, 3, index);
+              if (!neighbor(decode.bank, graph, decode.geometry, u, direction, v)) continue;
+              w = Vertex{v.layer + 1, v.row, v.k};
+            }
+            decode.defects = {u, v, w};
+            check(bench, decode, tally);
+          }
+    verdict("engine_neighbor_same_group", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Lane order of a group that is not ascending
+  // ---------------------------------------------------------------------------
+  // Defect a sits at the patch edge in layer 1 with class-0 edges, and a
+  // pair of high defects in layers 4 and 5 has class-3 edges. In the second
+  // pass every edge of a becomes full, so a leaves the FIFO, its cluster
+  // reaches the boundary, and its neighbors join behind the high pair. The
+  // third pass then pops the high pair followed by two lower joined vertices,
+  // and the lanes must take that group in ascending address. The high pair
+  // meets in the fourth step, which ends growth.
+  {
+    Tally tally;
+    for (int distance : {5, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int index : {0, 2})
+          for (int shape = 0; shape < 2; shape++) {
+            Decode decode = directed("lane order", graph, distance, 3, closed_window(distance, 7));
+            uniform_classes(decode.bank, 3, 3);
+            Vertex low = boundary_vertex(decode.bank, graph, distance, 1, index);
+            int low_pos = cqm::stab_pos(SIZES, graph, low.row, low.k);
+            decode.bank.time_class[graph][low_pos] = 0;
+            for (int direction = NW; direction <= SE; direction++)
+              if (edge_present(graph, distance, low, direction))
+                decode.bank.spatial_class[graph][edge_qubit(graph, low, direction)] = 0;
+
+            // high pair in time or in space, away from the column of a
+            Vertex high = central_vertex(decode.bank, graph, distance, 4, 0), partner;
+            if (cqm::stab_pos(SIZES, graph, high.row, high.k) == low_pos)
+              high = central_vertex(decode.bank, graph, distance, 4, 1);
+            if (shape == 0) {
+              partner = Vertex{5, high.row, high.k};
+            } else {
+              // skip qubits that a shares, as they are class 0
+              int direction = NW;
+              while (direction <= SE && (!neighbor(decode.bank, graph, decode.geometry, high, direction, partner) ||
+                                         decode.bank.spatial_class[graph][edge_qubit(graph, high, direction)] == 0))
+                direction++;
+              if (direction > SE || cqm::stab_pos(SIZES, graph, partner.row, partner.k) == low_pos) continue;
+            }
+            decode.defects = {low, high, partner};
+            check(bench, decode, tally);
+          }
+    verdict("engine_lane_order", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Fusion store overflow
+  // ---------------------------------------------------------------------------
+  // Every event set keeps the four lanes busy in every group, and the first
+  // step fills every class-0 edge at once, so fusions arrive from four lanes
+  // faster than the union phase drains them and the store overflows. The
+  // 34-layer windows at d = 17 are in engine_all_events_d17.
+  {
+    Tally tally;
+    struct Case {
+      int      distance;
+      int      window;
+      int      layers;
+      int      commit;
+      cqm::Top top;
+      bool     closure;
+      bool     mixed;
+      uint64_t limit;
+    };
+    const Case cases[] = {
+        {17, 3, 6, 3, cqm::TOP_OPEN_DISCARD, false, true, 400000},
+        {5, 17, 34, 17, cqm::TOP_OPEN_DISCARD, false, false, 200000},
+        {5, 5, 10, 5, cqm::TOP_OPEN_DISCARD, false, true, 200000},
+        {3, 17, 34, 34, cqm::TOP_CLOSED, true, false, 200000},
+        {3, 3, 6, 6, cqm::TOP_OPEN_CARRY, true, false, 200000},
+    };
+    std::mt19937_64 local(31);
+    int index = 0;
+    for (const Case& item : cases) {
+      int graph = index++ & 1;
+      Decode decode = directed("fusion overflow", graph, item.distance, item.window,
+                               make_geometry(item.distance, item.layers, item.commit, item.top, item.closure));
+      if (item.mixed) random_classes(local, decode.bank);
+      decode.defects = all_vertices(decode.bank, graph, decode.geometry);
+      decode.limit   = item.limit;
+      Observed seen;
+      check(bench, decode, tally, &seen);
+      std::printf("  fusion overflow %s: %llu cycles\n", describe(decode).c_str(),
+                  static_cast<unsigned long long>(seen.cycles));
+    }
+    verdict("engine_fusion_overflow", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Noise figures at d = 17, w = 17
+  // ---------------------------------------------------------------------------
+  Figures full_window;
+  {
+    std::mt19937_64 local(41);
+    std::printf("  noise at d 17, w 17, 34 layers, cycles per decode and root-table requests per cycle\n");
+    std::printf("  p        windows  growth mean  worst  peel mean  worst  total mean  worst  requests mean  worst\n");
+    std::vector<std::pair<double, Figures>> rows;
+    for (double rate : {0.001, 0.003}) {
+      Tally   tally;
+      Figures figures;
+      for (int i = 0; i < 200; i++) {
+        Decode decode = directed("noise", i & 1, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
+        decode.defects = noise_defects(local, decode.graph, 17, 34, rate);
+        Observed seen;
+        check(bench, decode, tally, &seen);
+        figures.add(seen);
+      }
+      std::printf("  %.1f %%    %7d  %11.1f  %5llu  %9.1f  %5llu  %10.1f  %5llu  %13.3f  %5.3f\n",
+                  rate * 100, figures.windows, figures.mean(figures.grow),
+                  static_cast<unsigned long long>(figures.grow_worst), figures.mean(figures.peel),
+                  static_cast<unsigned long long>(figures.peel_worst), figures.mean(figures.total),
+                  static_cast<unsigned long long>(figures.total_worst), figures.rate(), figures.rate_worst);
+      if (rate > 0.002) full_window = figures;
+      verdict(rate < 0.002 ? "engine_noise_d17_0p1" : "engine_noise_d17_0p3", tally);
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Cycles per decode over the sustained range
+  // ---------------------------------------------------------------------------
+  // A normal window commits w rounds, so a graph keeps up with one round per
+  // 96 cycles while its mean decode takes at most 96 w cycles. Every point
+  // runs 20 to 100 windows and stops past 15,000 cycles, and d = 17 at w = 17
+  // reuses the 0.3 % windows above.
+  {
+    std::mt19937_64 local(43);
+    Tally tally;
+    std::printf("  sustained range at 0.3 %%, total cycles per decode against 96 w\n");
+    std::printf("   d   w  windows     mean  worst  budget  keeps up\n");
+    for (int distance = 3; distance <= 17; distance += 2)
+      for (int window : std::set<int>{3, 5, distance}) {
+        if (window > distance) continue;
+        bool reuse = distance == 17 && window == 17;
+        Figures figures = reuse ? full_window : Figures();
+        for (int i = 0; !reuse; i++) {
+          if (i == 100 || (i >= 20 && figures.total >= 15000)) break;
+          Decode decode = directed("sustained", i & 1, distance, window,
+                                   make_geometry(distance, 2 * window, window, cqm::TOP_OPEN_DISCARD, false));
+          decode.defects = noise_defects(local, decode.graph, distance, 2 * window, 0.003);
+          Observed seen;
+          check(bench, decode, tally, &seen);
+          figures.add(seen);
+        }
+        double mean = figures.mean(figures.total);
+        std::printf("  %2d  %2d  %7d  %7.1f  %5llu  %6d  %s\n", distance, window, figures.windows, mean,
+                    static_cast<unsigned long long>(figures.total_worst), ROUND_CYCLES * window,
+                    mean <= ROUND_CYCLES * window ? "yes" : "no");
+      }
+    verdict("engine_sustained_range", tally);
+  }
+
   for (int distance : {3, 5, 17}) {
     const Tally& tally = rates[distance];
     if (tally.decodes == 0 || tally.cycles == 0) continue;
@@ -669,6 +1181,8 @@ int main(int argc, char** argv) {
                 static_cast<double>(tally.requests) / static_cast<double>(tally.cycles));
   }
 
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  std::printf("  %llu cycles in %.0f s\n", static_cast<unsigned long long>(bench.cycle), seconds);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed || passed == 0 ? 1 : 0;
 }
