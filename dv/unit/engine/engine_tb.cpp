@@ -58,6 +58,7 @@ struct Decode {
   double              ready = 1.0;   // correction and carry ready probability
   double              gaps  = 0.0;   // defect stream idle probability
   uint64_t            limit = 300000;  // watchdog in cycles
+  int                 steps = -1;      // G the directed stimulus is built for
 };
 
 struct Observed {
@@ -434,6 +435,9 @@ bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nu
   } catch (const std::exception& error) {
     problems.push_back(std::string("model: ") + error.what());
   }
+  if (decode.steps >= 0 && expect.steps != decode.steps)
+    problems.push_back("stimulus built for G = " + std::to_string(decode.steps) + ", model gives " +
+                       std::to_string(expect.steps));
 
   Observed seen = bench.run(decode);
   problems.insert(problems.end(), seen.problems.begin(), seen.problems.end());
@@ -925,6 +929,7 @@ int main(int argc, char** argv) {
             Decode decode = directed(shape ? "one root chain" : "one root column", graph, distance, 4,
                                      closed_window(distance, 8));
             Vertex start = boundary_vertex(decode.bank, graph, distance, 1, index);
+            decode.steps = shape == 0 ? 4 : 2;
             if (shape == 0) {
               uniform_classes(decode.bank, 1, 0);
               for (int t = 0; t < 5; t++) decode.defects.push_back(Vertex{1 + t, start.row, start.k});
@@ -978,6 +983,7 @@ int main(int argc, char** argv) {
             if (!neighbor(decode.bank, graph, decode.geometry, v, direction, other)) continue;
             if (dead) decode.bank.dead_qubit[edge_qubit(graph, v, direction)] = true;
             decode.defects = {v, other};
+            decode.steps   = dead ? 1 : weight_class + 1;
             check(bench, decode, tally);
           }
     verdict("engine_edge_both_ends", tally);
@@ -1017,6 +1023,7 @@ int main(int argc, char** argv) {
               w = Vertex{v.layer + 1, v.row, v.k};
             }
             decode.defects = {u, v, w};
+            decode.steps   = 4;
             check(bench, decode, tally);
           }
     verdict("engine_neighbor_same_group", tally);
@@ -1062,6 +1069,7 @@ int main(int argc, char** argv) {
               if (direction > SE || cqm::stab_pos(SIZES, graph, partner.row, partner.k) == low_pos) continue;
             }
             decode.defects = {low, high, partner};
+            decode.steps   = 4;
             check(bench, decode, tally);
           }
     verdict("engine_lane_order", tally);
@@ -1102,6 +1110,7 @@ int main(int argc, char** argv) {
       if (item.mixed) random_classes(local, decode.bank);
       decode.defects = all_vertices(decode.bank, graph, decode.geometry);
       decode.limit   = item.limit;
+      if (!item.mixed) decode.steps = 1;
       Observed seen;
       check(bench, decode, tally, &seen);
       std::printf("  fusion overflow %s: %llu cycles\n", describe(decode).c_str(),
