@@ -68,7 +68,8 @@ The table below lists the faults of the first review.
        steady w = 1 at d = 17 overruns.
      - major
      - The stall bound of the first window after a closure uses the closed
-       epoch's window. Small windows are legal and flag their overruns.
+       epoch's window. A window below the sustained range of its distance is
+       rejected with SUSTAIN.
      - ``reconfig_random_d5``, and ``make reconfig`` (200 activations with
        the stall bound checked per record, and a sweep of window sizes)
    * - 6
