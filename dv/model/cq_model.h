@@ -30,10 +30,9 @@ constexpr int GRAPH_Z = 1;
 constexpr int XFRAME  = 0;
 constexpr int ZFRAME  = 1;
 
-// Smallest window, by distance, that sustains one round per 96 cycles. The
-// table is provisional.
+// Smallest window, by distance, that sustains one round per 96 cycles
 constexpr int SUSTAIN_WINDOW_MIN[LARGEST_DISTANCE + 1] = {
-    0, 0, 0, 3, 0, 3, 0, 3, 0, 3, 0, 4, 0, 4, 0, 5, 0, 5};
+    0, 0, 0, 3, 0, 4, 0, 4, 0, 4, 0, 4, 0, 4, 0, 5, 0, 5};
 
 // Rejection reason codes of ARM_STATUS
 constexpr int REJECT_NONE     = 0;

@@ -21,17 +21,10 @@
 class Vcq_top;
 class VerilatedContext;
 
-// Reason code of a window below the sustained range, until the register
-// header names it
-#ifndef CQ_REJECT_SUSTAIN
-#define CQ_REJECT_SUSTAIN 8u
-#endif
-
 namespace tb {
 
-// Smallest accepted window by distance, the sustained range of the
-// specification, for the windows that tests draw
-constexpr int SUSTAIN_WINDOW_MIN[18] = {0, 0, 0, 3, 0, 3, 0, 3, 0, 3, 0, 4, 0, 4, 0, 5, 0, 5};
+// Smallest accepted window by distance, for the windows that tests draw
+using cqm::SUSTAIN_WINDOW_MIN;
 
 // A transfer acts in its first access cycle and completes in the next one
 constexpr uint64_t APB_WAIT_STATES = 1;
