@@ -5,14 +5,22 @@
 interface cq_edge_if;
   import cq_pkg::*;
 
-  logic                 req_valid;
-  logic [EDGE_W-1:0]    req_addr;
-  logic                 rsp_valid;
-  logic                 rsp_full;
-  logic [STEP_W-1:0]    steps;
+  // one lookup names the local edges of one vertex
+  logic                                    req_valid;
+  logic                                    req_ready;
+  logic [LOCAL_EDGES-1:0]                  req_present;
+  logic [LOCAL_EDGES-1:0][EDGE_W-1:0]      req_addr;
+
+  // answers in request order, never stalled
+  logic                                    rsp_valid;
+  logic [LOCAL_EDGES-1:0]                  rsp_full;
+
+  logic [STEP_W-1:0]                       steps;
 
   modport grow (
     input  req_valid,
+    output req_ready,
+    input  req_present,
     input  req_addr,
     output rsp_valid,
     output rsp_full,
@@ -21,6 +29,8 @@ interface cq_edge_if;
 
   modport peel (
     output req_valid,
+    input  req_ready,
+    output req_present,
     output req_addr,
     input  rsp_valid,
     input  rsp_full,
