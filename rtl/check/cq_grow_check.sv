@@ -211,7 +211,7 @@ bind cq_grow cq_grow_check u_grow_check (
     .active_delta         (uf_if.lane_rsp[0].active_delta),
     .request_pop_valid    (g_lane[0].u_lane.request_pop_valid),
     .request_count        (g_lane[0].u_lane.request_count),
-    .lookup_valid         (edge_if.req_valid),
+    .lookup_valid         (lookup_valid),
     .token_valid          (token_valid),
     .boundary_push_valid  (boundary_push_valid),
     .boundary_push_ready  (boundary_push_ready),

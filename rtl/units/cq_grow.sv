@@ -80,6 +80,10 @@ module cq_grow
   logic                                 scrub_idle;
   logic                                 decode_begin;
   logic                                 support_busy;
+  logic                                 lookup_valid;
+  logic           [         EDGE_W-1:0] lookup_addr;
+  logic                                 lookup_rsp_valid;
+  logic                                 lookup_rsp_full;
 
   logic                                 token_valid;
   logic                                 token_read;
@@ -306,13 +310,76 @@ module cq_grow
       .result_boundary (result_boundary),
       .result_neighbor (result_neighbor),
       .result_index    (result_index),
-      .lookup_valid    (edge_if.req_valid && (state == ST_IDLE)),
-      .lookup_addr     (edge_if.req_addr),
-      .lookup_rsp_valid(edge_if.rsp_valid),
-      .lookup_rsp_full (edge_if.rsp_full)
+      .lookup_valid    (lookup_valid),
+      .lookup_addr     (lookup_addr),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp_full (lookup_rsp_full)
   );
 
   assign edge_if.steps = step;
+
+  // ===========================================================================
+  // Lookup serializer
+  // ===========================================================================
+
+  // Stand-in for the six-wide support table. One request is taken at a time
+  // and its present edges go to the single lookup port one per cycle, so the
+  // response latency varies with the number of present edges.
+  logic                               serial_busy;
+  logic                               serial_respond;
+  logic [LOCAL_EDGES-1:0]             serial_issue;
+  logic [LOCAL_EDGES-1:0]             serial_wait;
+  logic [LOCAL_EDGES-1:0][EDGE_W-1:0] serial_addr;
+  logic [LOCAL_EDGES-1:0]             serial_full;
+  logic [LOCAL_EDGES-1:0]             issue_pick;
+  logic [LOCAL_EDGES-1:0]             answer_pick;
+
+  assign edge_if.req_ready = (state == ST_IDLE) && !serial_busy;
+  assign issue_pick = serial_issue & (~serial_issue + 1'b1);
+  assign answer_pick = serial_wait & (~serial_wait + 1'b1);
+  assign lookup_valid = serial_busy && (serial_issue != '0);
+
+  always_comb begin
+    lookup_addr = '0;
+    for (int index = 0; index < LOCAL_EDGES; index++) begin
+      if (issue_pick[index]) lookup_addr = serial_addr[index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      serial_busy    <= 1'b0;
+      serial_respond <= 1'b0;
+      serial_issue   <= '0;
+      serial_wait    <= '0;
+    end else begin
+      serial_respond <= 1'b0;
+      if (edge_if.req_valid && edge_if.req_ready) begin
+        serial_busy  <= 1'b1;
+        serial_issue <= edge_if.req_present;
+        serial_wait  <= edge_if.req_present;
+      end else if (serial_busy) begin
+        serial_issue <= serial_issue & ~issue_pick;
+        if (lookup_rsp_valid) serial_wait <= serial_wait & ~answer_pick;
+        if ((serial_wait == '0) || ((serial_wait == answer_pick) && lookup_rsp_valid)) begin
+          serial_busy    <= 1'b0;
+          serial_respond <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (edge_if.req_valid && edge_if.req_ready) begin
+      serial_addr <= edge_if.req_addr;
+      serial_full <= '0;
+    end else if (lookup_rsp_valid) begin
+      serial_full <= serial_full | (answer_pick & {LOCAL_EDGES{lookup_rsp_full}});
+    end
+  end
+
+  assign edge_if.rsp_valid = serial_respond;
+  assign edge_if.rsp_full  = serial_full;
 
   // ===========================================================================
   // Boundary FIFO
