@@ -34,6 +34,7 @@ rtl/units/cq_grow_support.sv
 rtl/units/cq_ingress.sv
 rtl/units/cq_peel.sv
 rtl/units/cq_peel_tree.sv
+rtl/units/cq_peel_reverse.sv
 rtl/units/cq_status.sv
 rtl/units/cq_uf.sv
 rtl/units/cq_uf_bank.sv

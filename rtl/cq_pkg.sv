@@ -210,6 +210,22 @@ package cq_pkg;
   typedef cq_edge_t [LOCAL_EDGES-1:0] cq_edge_list_t;
 
   // ---------------------------------------------------------------------------
+  // Peeling
+  // ---------------------------------------------------------------------------
+  localparam int PEEL_TREES     = 8;
+  localparam int PEEL_SLOT_W    = $clog2(PEEL_TREES);
+  localparam int TOGGLE_W       = 8;
+  localparam int TOGGLE_WORDS   = (VERTEX_MAX + TOGGLE_W - 1) / TOGGLE_W;
+
+  typedef struct packed {
+    cq_vertex_t           vertex;
+    logic [VERTEX_W-1:0]  parent;
+    logic                 edge_valid;
+    cq_local_edge_e       edge_index;
+    logic                 defect;
+  } cq_visit_t;
+
+  // ---------------------------------------------------------------------------
   // Union-find requests
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {

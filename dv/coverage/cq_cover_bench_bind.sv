@@ -51,7 +51,14 @@ bind engine_wrap cq_cover_points u_cover_points (
     .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
-    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
+    .peel_slot_busy  ({g_engine[1].u_peel.slot_busy, g_engine[0].u_peel.slot_busy}),
+    .peel_start      ({g_engine[1].u_peel.start_valid, g_engine[0].u_peel.start_valid}),
+    .peel_start_slot ({g_engine[1].u_peel.start_slot, g_engine[0].u_peel.start_slot}),
+    .peel_retire     ({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
+    .peel_retire_slot({g_engine[1].u_peel.retire_slot, g_engine[0].u_peel.retire_slot}),
+    .lookup_accept   ({g_engine[1].u_peel.lookup_accept, g_engine[0].u_peel.lookup_accept}),
+    .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid})
 );
 
 // The uf bench drives one root table as graph 0
@@ -102,5 +109,12 @@ bind uf_wrap cq_cover_points u_cover_points (
     .uf_rsp          ({{$bits(uf_if.lane_rsp) {1'b0}}, uf_if.lane_rsp}),
     .grow_state      ('0),
     .event_push_valid('0),
-    .event_push_ready('0)
+    .event_push_ready('0),
+    .peel_slot_busy  ('0),
+    .peel_start      ('0),
+    .peel_start_slot ('0),
+    .peel_retire     ('0),
+    .peel_retire_slot('0),
+    .lookup_accept   ('0),
+    .lookup_rsp_valid('0)
 );

@@ -65,7 +65,16 @@ module cq_cover_points
     input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
     input logic         [GRAPHS-1:0][             3:0] grow_state,
     input logic         [GRAPHS-1:0]                   event_push_valid,
-    input logic         [GRAPHS-1:0]                   event_push_ready
+    input logic         [GRAPHS-1:0]                   event_push_ready,
+
+    // peeling trees
+    input logic         [GRAPHS-1:0][  PEEL_TREES-1:0] peel_slot_busy,
+    input logic         [GRAPHS-1:0]                   peel_start,
+    input logic         [GRAPHS-1:0][ PEEL_SLOT_W-1:0] peel_start_slot,
+    input logic         [GRAPHS-1:0]                   peel_retire,
+    input logic         [GRAPHS-1:0][ PEEL_SLOT_W-1:0] peel_retire_slot,
+    input logic         [GRAPHS-1:0]                   lookup_accept,
+    input logic         [GRAPHS-1:0]                   lookup_rsp_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -455,6 +464,51 @@ module cq_cover_points
   cover property (|carry_epoch);
 
   // ===========================================================================
+  // Peeling trees in cq_peel
+  // ===========================================================================
+  localparam int LookupCountW = $clog2(EDGE_LOOKUP_DEPTH + 2);
+
+  logic [GRAPHS-1:0] trees_two;
+  logic [GRAPHS-1:0] trees_all;
+  logic [GRAPHS-1:0] tree_overtakes;
+  logic [GRAPHS-1:0] lookup_depth_reached;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_peel_cover
+    // Slot o is older than slot s when o was busy as s started
+    logic [PEEL_TREES-1:0][PEEL_TREES-1:0] older;
+    logic [LookupCountW-1:0]               outstanding;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older       <= '0;
+        outstanding <= '0;
+      end else begin
+        outstanding <= outstanding + LookupCountW'(lookup_accept[g])
+            - LookupCountW'(lookup_rsp_valid[g]);
+        if (peel_start[g]) older[peel_start_slot[g]] <= peel_slot_busy[g];
+      end
+    end
+
+    assign trees_two[g]            = $countones(peel_slot_busy[g]) >= 2;
+    assign trees_all[g]            = &peel_slot_busy[g];
+    assign tree_overtakes[g]       = peel_retire[g] &&
+        |(older[peel_retire_slot[g]] & peel_slot_busy[g]);
+    assign lookup_depth_reached[g] = outstanding == LookupCountW'(EDGE_LOOKUP_DEPTH);
+  end
+
+  cover_peel_two_trees :
+  cover property (|trees_two);
+
+  cover_peel_all_trees :
+  cover property (|trees_all);
+
+  cover_peel_tree_out_of_order :
+  cover property (|tree_overtakes);
+
+  cover_peel_lookup_depth :
+  cover property (|lookup_depth_reached);
+
+  // ===========================================================================
   // Frames and output
   // ===========================================================================
   cover_toggle_same_word :
@@ -520,5 +574,12 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
-    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
+    .peel_slot_busy  ({g_engine[1].u_peel.slot_busy, g_engine[0].u_peel.slot_busy}),
+    .peel_start      ({g_engine[1].u_peel.start_valid, g_engine[0].u_peel.start_valid}),
+    .peel_start_slot ({g_engine[1].u_peel.start_slot, g_engine[0].u_peel.start_slot}),
+    .peel_retire     ({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
+    .peel_retire_slot({g_engine[1].u_peel.retire_slot, g_engine[0].u_peel.retire_slot}),
+    .lookup_accept   ({g_engine[1].u_peel.lookup_accept, g_engine[0].u_peel.lookup_accept}),
+    .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid})
 );

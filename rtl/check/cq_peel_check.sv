@@ -50,17 +50,42 @@ module cq_peel_check
     // tree internals
     input logic expand_push_valid,
     input logic expand_push_ready,
-    input logic tree_find_push_valid,
-    input logic tree_find_push_ready,
+    input logic append_push_valid,
+    input logic append_push_ready,
+    input logic wait_push_valid,
+    input logic wait_push_ready,
     input logic item_push,
     input logic item_push_ready,
-    input logic token_due,
-    input logic lookup_rsp_valid,
     input logic graph_due,
     input logic graph_rsp_valid,
     input logic scrub_enable,
     input logic tree_start,
-    input logic tree_append
+    input logic tree_append,
+    input logic tree_busy,
+
+    // support-table lookups
+    input logic                               lookup_valid,
+    input logic                               lookup_ready,
+    input logic                               lookup_accept,
+    input logic [LOCAL_EDGES-1:0]             lookup_present,
+    input logic [LOCAL_EDGES-1:0][EDGE_W-1:0] lookup_addr,
+    input logic                               lookup_rsp_valid,
+
+    // slots
+    input logic [ PEEL_TREES-1:0] slot_busy,
+    input logic [PEEL_SLOT_W-1:0] start_slot,
+    input logic                   retire_valid,
+    input logic [PEEL_SLOT_W-1:0] retire_slot,
+    input logic                   built_valid,
+    input logic [PEEL_SLOT_W-1:0] built_slot,
+    input logic                   append_valid,
+    input logic [PEEL_SLOT_W-1:0] append_slot,
+    input logic [ PEEL_TREES-1:0] building,
+    input logic [ PEEL_TREES-1:0] tail_full,
+    input logic                   queue_push_ready,
+    input logic                   defect_push_ready,
+    input logic                   start_claimed,
+    input logic [   VERTEX_W-1:0] start_root
 );
 
   // Encoding of cq_peel's decode state
@@ -107,11 +132,7 @@ module cq_peel_check
   assert property (carry_valid && !carry_ready |=> carry_valid && $stable(carry_pos))
   else $error("carry changed while stalled");
 
-  // Lookups and graph queries are answered after their fixed latencies
-  lookup_answered :
-  assert property (token_due |-> lookup_rsp_valid)
-  else $error("edge lookup not answered in EDGE_LOOKUP_LATENCY cycles");
-
+  // Graph queries are answered after their fixed latency
   graph_answered :
   assert property (graph_due |-> graph_rsp_valid)
   else $error("graph query not answered in GRAPH_LATENCY cycles");
@@ -128,9 +149,13 @@ module cq_peel_check
   assert property (expand_push_valid |-> expand_push_ready)
   else $error("expansion FIFO overflow");
 
-  find_no_overflow :
-  assert property (tree_find_push_valid |-> tree_find_push_ready)
-  else $error("tree find FIFO overflow");
+  append_no_overflow :
+  assert property (append_push_valid |-> append_push_ready)
+  else $error("append FIFO overflow");
+
+  wait_no_overflow :
+  assert property (wait_push_valid |-> wait_push_ready)
+  else $error("find wait FIFO overflow");
 
   item_no_overflow :
   assert property (item_push |-> item_push_ready)
@@ -155,6 +180,89 @@ module cq_peel_check
   scrub_alone :
   assert property (scrub_enable |-> !tree_start && !tree_append)
   else $error("visited scrub met a tree write");
+
+  // ===========================================================================
+  // Support-table lookups
+  // ===========================================================================
+
+  localparam int LookupCountWidth = $clog2(EDGE_LOOKUP_DEPTH + 2);
+
+  logic [LookupCountWidth-1:0] lookups_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookups_outstanding <= '0;
+    end else begin
+      lookups_outstanding <= lookups_outstanding + LookupCountWidth'(lookup_accept)
+          - LookupCountWidth'(lookup_rsp_valid);
+    end
+  end
+
+  lookup_stable :
+  assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup_present
+  ) && $stable(
+      lookup_addr
+  ))
+  else $error("edge lookup changed while stalled");
+
+  lookup_response_expected :
+  assert property (lookup_rsp_valid |-> lookups_outstanding != '0)
+  else $error("edge lookup response without a request");
+
+  lookup_depth :
+  assert property (lookups_outstanding <= LookupCountWidth'(EDGE_LOOKUP_DEPTH))
+  else $error("more than EDGE_LOOKUP_DEPTH edge lookups outstanding");
+
+  lookup_idle_at_done :
+  assert property (done |-> lookups_outstanding == '0 && !lookup_valid)
+  else $error("edge lookup still open at done");
+
+  // ===========================================================================
+  // Trees in flight
+  // ===========================================================================
+
+  logic [VERTEX_MAX-1:0] started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_begin) begin
+      started <= '0;
+    end else if (start_valid) begin
+      started[start_root] <= 1'b1;
+    end
+  end
+
+  peeled_once :
+  assert property (start_valid |-> !started[start_root] && !start_claimed)
+  else $error("cluster started twice in one decode");
+
+  start_free_slot :
+  assert property (start_valid |-> !slot_busy[start_slot])
+  else $error("tree started in a busy slot");
+
+  retire_busy_slot :
+  assert property (retire_valid |-> slot_busy[retire_slot] && !building[retire_slot])
+  else $error("retired slot was not peeling");
+
+  built_busy_slot :
+  assert property (built_valid |-> slot_busy[built_slot] && building[built_slot])
+  else $error("finished tree in a slot that was not building");
+
+  append_within_size :
+  assert property (append_valid |-> building[append_slot] && !tail_full[append_slot])
+  else $error("tree grew past the size of its cluster");
+
+  reverse_no_overflow :
+  assert property (built_valid |-> queue_push_ready)
+  else $error("finished-tree queue overflow");
+
+  defect_no_overflow :
+  assert property (defect_valid && defect_ready |-> defect_push_ready)
+  else $error("defect FIFO overflow");
+
+  trees_idle_at_done :
+  assert property (done |-> slot_busy == '0 && !tree_busy)
+  else $error("tree still in flight at done");
 
   // ===========================================================================
   // Release and done
@@ -212,50 +320,71 @@ module cq_peel_check
 endmodule
 
 bind cq_peel cq_peel_check u_peel_check (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .state               (state),
-    .defect_valid        (defect_if.valid),
-    .defect_ready        (defect_if.ready),
-    .defect_vertex       (defect_if.vertex),
-    .defect_last         (defect_if.last),
-    .defect_empty        (defect_if.empty),
-    .done                (defect_if.done),
-    .decode_begin        (decode_begin),
-    .find_valid          (uf_if.peel_valid),
-    .find_ready          (uf_if.peel_ready),
-    .find_vertex         (uf_if.peel_vertex),
-    .find_rsp_valid      (uf_if.peel_rsp_valid),
-    .request_pop_valid   (request_pop_valid),
-    .root_push_valid     (root_push_valid),
-    .root_push_ready     (root_push_ready),
-    .correction_valid    (correction_if.valid),
-    .correction_ready    (correction_if.ready),
-    .correction_layer    (correction_if.layer),
-    .correction_row      (correction_if.qubit_row),
-    .correction_col      (correction_if.qubit_col),
-    .final_layers        (correction_if.final_layers),
-    .correction_done     (correction_if.done),
-    .carry_valid         (carry_if.valid),
-    .carry_ready         (carry_if.ready),
-    .carry_pos           (carry_if.pos),
-    .commit_layers       (commit_layers),
-    .start_valid         (start_valid),
-    .start_parity        (root_head.parity),
-    .start_boundary      (root_head.boundary),
-    .start_anchor        (root_head.anchor.valid),
-    .root_unpaired       (root_unpaired),
-    .expand_push_valid   (u_tree.expand_push_valid),
-    .expand_push_ready   (u_tree.expand_push_ready),
-    .tree_find_push_valid(u_tree.find_push_valid),
-    .tree_find_push_ready(u_tree.find_push_ready),
-    .item_push           (u_tree.item_push),
-    .item_push_ready     (u_tree.output_push_ready),
-    .token_due           (u_tree.token3_q.valid),
-    .lookup_rsp_valid    (edge_if.rsp_valid),
-    .graph_due           (u_tree.graph_meta_valid_q[2]),
-    .graph_rsp_valid     (graph_if.peel_rsp_valid),
-    .scrub_enable        (scrub_enable),
-    .tree_start          (start_valid),
-    .tree_append         (u_tree.append)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .state            (state),
+    .defect_valid     (defect_if.valid),
+    .defect_ready     (defect_if.ready),
+    .defect_vertex    (defect_if.vertex),
+    .defect_last      (defect_if.last),
+    .defect_empty     (defect_if.empty),
+    .done             (defect_if.done),
+    .decode_begin     (decode_begin),
+    .find_valid       (uf_if.peel_valid),
+    .find_ready       (uf_if.peel_ready),
+    .find_vertex      (uf_if.peel_vertex),
+    .find_rsp_valid   (uf_if.peel_rsp_valid),
+    .request_pop_valid(request_pop_valid),
+    .root_push_valid  (root_push_valid),
+    .root_push_ready  (root_push_ready),
+    .correction_valid (correction_if.valid),
+    .correction_ready (correction_if.ready),
+    .correction_layer (correction_if.layer),
+    .correction_row   (correction_if.qubit_row),
+    .correction_col   (correction_if.qubit_col),
+    .final_layers     (correction_if.final_layers),
+    .correction_done  (correction_if.done),
+    .carry_valid      (carry_if.valid),
+    .carry_ready      (carry_if.ready),
+    .carry_pos        (carry_if.pos),
+    .commit_layers    (commit_layers),
+    .start_valid      (start_valid),
+    .start_parity     (head.root.parity),
+    .start_boundary   (head.root.boundary),
+    .start_anchor     (head.root.anchor.valid),
+    .root_unpaired    (root_unpaired),
+    .expand_push_valid(u_tree.expand_push_valid),
+    .expand_push_ready(u_tree.expand_push_ready),
+    .append_push_valid(u_tree.append_push_valid),
+    .append_push_ready(u_tree.append_push_ready),
+    .wait_push_valid  (tree_find_valid && tree_find_ready),
+    .wait_push_ready  (u_tree.wait_push_ready),
+    .item_push        (u_reverse.item_push),
+    .item_push_ready  (u_reverse.output_push_ready),
+    .graph_due        (u_tree.expand_stages_q[5] || u_reverse.query_q[5]),
+    .graph_rsp_valid  (graph_if.peel_rsp_valid),
+    .scrub_enable     (scrub_enable),
+    .tree_start       (start_valid),
+    .tree_append      (u_tree.append),
+    .tree_busy        (tree_busy || reverse_busy),
+    .lookup_valid     (edge_if.req_valid),
+    .lookup_ready     (edge_if.req_ready),
+    .lookup_accept    (lookup_accept),
+    .lookup_present   (edge_if.req_present),
+    .lookup_addr      (edge_if.req_addr),
+    .lookup_rsp_valid (edge_if.rsp_valid),
+    .slot_busy        (slot_busy),
+    .start_slot       (start_slot),
+    .retire_valid     (retire_valid),
+    .retire_slot      (retire_slot),
+    .built_valid      (built_valid),
+    .built_slot       (built_slot),
+    .append_valid     (u_tree.append),
+    .append_slot      (u_tree.append_slot),
+    .building         (u_tree.building),
+    .tail_full        (u_tree.tail_full),
+    .queue_push_ready (u_reverse.queue_push_ready),
+    .defect_push_ready(defect_push_ready),
+    .start_claimed    (head_claimed),
+    .start_root       (start_cluster)
 );

@@ -25,16 +25,34 @@ module cq_peel
   // Local types and sizes
   // ===========================================================================
 
-  localparam int DefectDepth = 4;
+  localparam int DefectDepth = 8;
+  localparam int DefectCountWidth = $clog2(DefectDepth + 1);
   localparam int RequestDepth = 8;
   localparam int RequestCountWidth = $clog2(RequestDepth + 1);
   localparam int QueueDepth = 4;
+  localparam int QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int CheckStages = 3;
+  localparam int CheckDepth = 4;
+  localparam int CheckIndexWidth = $clog2(CheckDepth);
+  localparam int CheckCountWidth = $clog2(CheckDepth + 1);
+  localparam int Slots = PEEL_TREES;
+
+  typedef logic [PEEL_SLOT_W-1:0] slot_t;
 
   typedef struct packed {
     cq_vertex_t vertex;
     logic       last;
     logic       empty;
   } defect_t;
+
+  typedef struct packed {
+    cq_vertex_t vertex;
+    logic       last;
+    logic       empty;
+    logic       buffer;
+    logic       handled;
+    cq_root_t   root;
+  } check_t;
 
   typedef struct packed {
     logic               marker;
@@ -51,78 +69,82 @@ module cq_peel
     ST_DONE   = 3'd4
   } state_e;
 
-  typedef enum logic [1:0] {
-    SQ_HEAD  = 2'd0,
-    SQ_CHECK = 2'd1,
-    SQ_START = 2'd2,
-    SQ_TREE  = 2'd3
-  } sequence_e;
-
-  state_e                                 state;
-  sequence_e                              sequence_state;
-  logic       [              LAYER_W-1:0] commit_layers;
-  cq_top_e                                top;
-  logic                                   closure;
-  logic                                   stream_ended;
-  logic                                   cluster_last;
-  logic                                   done_q;
-  logic       [              LAYER_W-1:0] final_layers_q;
-  logic       [              LAYER_W-1:0] final_target;
-  logic       [              LAYER_W-1:0] final_pending;
+  state_e                             state;
+  logic       [          LAYER_W-1:0] commit_layers;
+  cq_top_e                            top;
+  logic                               closure;
+  logic                               stream_ended;
+  logic                               sequence_done;
+  logic                               done_q;
+  logic       [          LAYER_W-1:0] final_layers_q;
+  logic       [          LAYER_W-1:0] final_target;
+  logic       [          LAYER_W-1:0] final_pending;
 
   // ===========================================================================
-  // Tree wires
+  // Unit wires
   // ===========================================================================
 
-  logic                                   decode_begin;
-  logic                                   lap_ok;
-  logic                                   scrub_enable;
-  logic                                   scrub_idle;
-  logic                                   check_valid;
-  logic                                   check_rsp_valid;
-  logic                                   check_visited;
-  logic                                   start_valid;
-  cq_vertex_t                             start_root;
-  logic                                   tree_busy;
-  logic                                   tree_idle;
-  logic                                   tree_building;
-  logic                                   tree_reversing;
-  logic                                   tree_find_valid;
-  logic                                   tree_find_ready;
-  cq_vertex_t                             tree_find_vertex;
-  logic                                   tree_find_rsp_valid;
-  logic                                   item_valid;
-  logic                                   item_ready;
-  logic                                   item_carry;
-  logic       [              LAYER_W-1:0] item_layer;
-  logic       [                ROW_W-1:0] item_row;
-  logic       [                COL_W-1:0] item_col;
-  logic       [                POS_W-1:0] item_pos;
+  logic                               decode_begin;
+  logic                               lap_ok;
+  logic                               scrub_enable;
+  logic                               scrub_idle;
+  logic                               check_valid;
+  logic                               check_visited;
+  logic                               start_valid;
+  logic                               start_ready;
+  slot_t                              start_slot;
+  cq_vertex_t                         start_root;
+  logic                               tree_busy;
+  logic                               reverse_busy;
+  logic                               built_valid;
+  slot_t                              built_slot;
+  logic       [         VERTEX_W-1:0] built_base;
+  logic       [           SIZE_W-1:0] built_size;
+  logic                               reverse_read;
+  logic       [         VERTEX_W-1:0] reverse_index;
+  cq_visit_t                          visit_data;
+  logic                               reverse_query;
+  logic                               retire_valid;
+  slot_t                              retire_slot;
+  logic                               tree_find_valid;
+  logic                               tree_find_ready;
+  cq_vertex_t                         tree_find_vertex;
+  logic                               tree_find_rsp_valid;
+  logic                               item_valid;
+  logic                               item_ready;
+  logic                               item_carry;
+  logic       [          LAYER_W-1:0] item_layer;
+  logic       [            ROW_W-1:0] item_row;
+  logic       [            COL_W-1:0] item_col;
+  logic       [            POS_W-1:0] item_pos;
 
   // Watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   root_unpaired;
-  logic                                   request_pop_valid;
-  logic       [    RequestCountWidth-1:0] request_count;
-  logic                                   root_push_ready;
-  logic       [$clog2(DefectDepth+1)-1:0] defect_count;
-  logic       [$clog2(DefectDepth+1)-1:0] root_count;
-  logic       [ $clog2(QueueDepth+1)-1:0] correction_count;
-  logic       [ $clog2(QueueDepth+1)-1:0] carry_count;
+  logic                               root_unpaired;
+  logic                               request_pop_valid;
+  logic       [RequestCountWidth-1:0] request_count;
+  logic                               root_push_ready;
+  logic       [ DefectCountWidth-1:0] defect_count;
+  logic       [ DefectCountWidth-1:0] root_count;
+  logic       [  QueueCountWidth-1:0] correction_count;
+  logic       [  QueueCountWidth-1:0] carry_count;
+  logic                               lookup_accept;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lookup_accept = edge_if.req_valid && edge_if.req_ready;
 
   // ===========================================================================
   // Find port
   // ===========================================================================
 
-  logic                                   find_valid_q;
-  cq_vertex_t                             find_vertex_q;
-  logic                                   find_free;
-  logic                                   find_load;
-  cq_vertex_t                             find_next;
-  logic                                   beat_find;
-  logic                                   request_push_ready;
-  logic                                   request_pop_bfs;
+  logic       find_valid_q;
+  cq_vertex_t find_vertex_q;
+  logic       find_free;
+  logic       find_load;
+  cq_vertex_t find_next;
+  logic       beat_find;
+  logic       request_push_ready;
+  logic       request_pop_bfs;
 
   assign find_free       = !find_valid_q || uf_if.peel_ready;
   assign tree_find_ready = find_free && request_push_ready;
@@ -176,20 +198,16 @@ module cq_peel
   // Defect intake
   // ===========================================================================
 
-  logic    defect_push_ready;
-  logic    defect_pop_valid;
-  logic    defect_pop_ready;
-  defect_t defect_push_data;
-  defect_t defect_head;
-  logic    root_push_valid;
-  logic    root_pop_valid;
-  logic    root_pop_ready;
-
-  // Size and parity of the root are read by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic     defect_push_ready;
+  logic     defect_pop_valid;
+  logic     defect_pop_ready;
+  defect_t  defect_push_data;
+  defect_t  defect_head;
+  logic     root_push_valid;
+  logic     root_pop_valid;
+  logic     root_pop_ready;
   cq_root_t root_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    beat_take;
+  logic     beat_take;
 
   // Every defect entry with a find has its root entry, so the root FIFO
   // cannot overflow when the defect FIFO has room.
@@ -235,92 +253,217 @@ module cq_peel
   );
 
   // ===========================================================================
-  // Cluster sequencing
+  // Slots
   // ===========================================================================
 
-  logic [ STEP_W-1:0] reach;
-  logic [ STEP_W-1:0] defect_layer;
-  logic [LAYER_W-1:0] final_candidate;
-  logic               marker_allowed;
-  logic               marker_push;
-  logic               head_ready;
-  logic               head_buffer;
-  logic               skip;
-  logic               correction_push_ready;
+  logic [   Slots-1:0] slot_busy;
+  logic [VERTEX_W-1:0] slot_root  [Slots];
+  logic [ LAYER_W-1:0] slot_layer [Slots];
+  logic [   Slots-1:0] slot_free;
+  logic                free_found;
 
-  // Layers below L - R are final once the cluster with lowest defect L starts
-  assign reach        = edge_if.steps >> 1;
-  assign defect_layer = STEP_W'(defect_head.vertex.layer);
+  assign slot_free = ~slot_busy;
 
   always_comb begin
-    final_candidate = (defect_layer > reach) ? LAYER_W'(defect_layer - reach) : '0;
-    if (final_candidate > commit_layers) final_candidate = commit_layers;
+    start_slot = '0;
+    free_found = 1'b0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (slot_free[slot]) begin
+        start_slot = slot_t'(slot);
+        free_found = 1'b1;
+      end
+    end
   end
 
-  // Once a tree is built its visited marks are final, so the next defects
-  // are checked while it is still being peeled. A new tree starts only when
-  // the previous one has left the tree unit.
-  assign head_ready = (state == ST_RUN) && (sequence_state == SQ_HEAD) && defect_pop_valid
-      && (defect_head.empty || root_pop_valid) && !tree_building;
-  assign head_buffer = (root_head.lowest_layer >= commit_layers);
+  logic   [VERTEX_W-1:0] start_cluster;
+  logic                  enter_claimed;
+  logic                  head_claimed;
+  check_t                head;
 
-  assign check_valid = head_ready && !defect_head.empty && !head_buffer;
-  assign skip = (head_ready && (defect_head.empty || head_buffer))
-      || ((sequence_state == SQ_CHECK) && check_rsp_valid && check_visited);
-  assign start_valid = (sequence_state == SQ_START) && tree_idle;
-  assign start_root = root_head.boundary ? root_head.anchor.vertex : defect_head.vertex;
+  // A tree in flight already belongs to the cluster
+  always_comb begin
+    enter_claimed = 1'b0;
+    head_claimed  = 1'b0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_busy[slot] && (slot_root[slot] == root_head.root)) enter_claimed = 1'b1;
+      if (slot_busy[slot] && (slot_root[slot] == head.root.root)) head_claimed = 1'b1;
+    end
+  end
 
-  assign defect_pop_ready = skip || start_valid;
-  assign root_pop_ready = defect_pop_ready && !defect_head.empty;
+  assign start_cluster = head.root.root;
 
-  // A raised count may be applied late, never early. Markers therefore wait
-  // until no tree is peeling and every toggle before them is queued.
-  assign marker_allowed = !tree_reversing && !item_valid;
-  assign marker_push = ((state == ST_RUN) || (state == ST_FINISH)) && marker_allowed
-      && (final_pending > final_target) && correction_push_ready;
+  // ===========================================================================
+  // Handled check
+  // ===========================================================================
+
+  // Defects are checked one per cycle and leave in stream order. A defect is
+  // handled when its root table root was visited, or when a tree of the same
+  // cluster was in flight at any time between its read and its turn. Trees
+  // started meanwhile mark the entries of their cluster.
+  check_t                                        check_next;
+  logic                                          check_enter;
+  logic   [                     CheckStages-1:0] stage_valid_q;
+  check_t                                        stage_q         [CheckStages];
+  check_t                                        queue_q         [ CheckDepth];
+  logic   [                 CheckIndexWidth-1:0] queue_write;
+  logic   [                 CheckIndexWidth-1:0] queue_read;
+  logic   [                 CheckCountWidth-1:0] queue_count;
+  logic   [$clog2(CheckStages+CheckDepth+1)-1:0] check_held;
+  logic                                          head_valid;
+  logic                                          head_skip;
+  logic                                          head_pop;
+  logic                                          queue_push;
+  check_t                                        queue_push_data;
+
+  always_comb begin
+    check_held = ($clog2(CheckStages + CheckDepth + 1))'(queue_count);
+    for (int stage = 0; stage < CheckStages; stage++) begin
+      check_held = check_held + ($clog2(CheckStages + CheckDepth + 1))'(stage_valid_q[stage]);
+    end
+  end
+
+  always_comb begin
+    check_next         = '0;
+    check_next.vertex  = defect_head.vertex;
+    check_next.last    = defect_head.last;
+    check_next.empty   = defect_head.empty;
+    check_next.root    = root_head;
+    check_next.buffer  = !defect_head.empty && (root_head.lowest_layer >= commit_layers);
+    check_next.handled = !defect_head.empty && enter_claimed;
+  end
+
+  assign check_enter = (state == ST_RUN) && defect_pop_valid
+      && (defect_head.empty || root_pop_valid)
+      && (check_held < ($clog2(
+      CheckStages + CheckDepth + 1
+  ))'(CheckDepth));
+  assign check_valid = check_enter && !check_next.empty && !check_next.buffer;
+  assign defect_pop_ready = check_enter;
+  assign root_pop_ready = check_enter && !defect_head.empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sequence_state <= SQ_HEAD;
-      cluster_last   <= 1'b0;
+      stage_valid_q <= '0;
     end else begin
-      case (sequence_state)
-        SQ_HEAD: begin
-          if (check_valid) sequence_state <= SQ_CHECK;
-        end
-
-        SQ_CHECK: begin
-          if (check_rsp_valid) sequence_state <= check_visited ? SQ_HEAD : SQ_START;
-        end
-
-        SQ_START: begin
-          if (start_valid) begin
-            cluster_last   <= defect_head.last;
-            sequence_state <= SQ_TREE;
-          end
-        end
-
-        SQ_TREE: begin
-          if (!tree_building) sequence_state <= SQ_HEAD;
-        end
-
-        default: sequence_state <= SQ_HEAD;
-      endcase
+      stage_valid_q <= {stage_valid_q[CheckStages-2:0], check_enter};
     end
   end
+
+  // The visited read answers in the last stage, together with its entry
+  assign queue_push = stage_valid_q[CheckStages-1];
+
+  always_comb begin
+    queue_push_data = stage_q[CheckStages-1];
+    if (!queue_push_data.empty && !queue_push_data.buffer && check_visited) begin
+      queue_push_data.handled = 1'b1;
+    end
+    if (start_valid && (queue_push_data.root.root == start_cluster)) begin
+      queue_push_data.handled = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_q[0] <= check_next;
+    if (start_valid && (check_next.root.root == start_cluster)) stage_q[0].handled <= 1'b1;
+    for (int stage = 1; stage < CheckStages; stage++) begin
+      stage_q[stage] <= stage_q[stage-1];
+      if (start_valid && (stage_q[stage-1].root.root == start_cluster)) begin
+        stage_q[stage].handled <= 1'b1;
+      end
+    end
+    for (int entry = 0; entry < CheckDepth; entry++) begin
+      if (start_valid && (queue_q[entry].root.root == start_cluster)) begin
+        queue_q[entry].handled <= 1'b1;
+      end
+    end
+    if (queue_push) queue_q[queue_write] <= queue_push_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_write <= '0;
+      queue_read  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (queue_push) queue_write <= queue_write + 1'b1;
+      if (head_pop) queue_read <= queue_read + 1'b1;
+      queue_count <= queue_count + CheckCountWidth'(queue_push) - CheckCountWidth'(head_pop);
+    end
+  end
+
+  assign head        = queue_q[queue_read];
+  assign head_valid  = (queue_count != '0);
+  assign head_skip   = head.empty || head.buffer || head.handled || head_claimed;
+
+  // ===========================================================================
+  // Cluster start
+  // ===========================================================================
+
+  assign start_valid = head_valid && !head_skip && free_found && start_ready;
+  assign start_root  = head.root.boundary ? head.root.anchor.vertex : head.vertex;
+  assign head_pop    = head_valid && (head_skip || start_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+    end else begin
+      if (retire_valid) slot_busy[retire_slot] <= 1'b0;
+      if (start_valid) slot_busy[start_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      slot_root[start_slot]  <= head.root.root;
+      slot_layer[start_slot] <= head.vertex.layer;
+    end
+  end
+
+  // ===========================================================================
+  // Release
+  // ===========================================================================
+
+  // Trees of later clusters never reach below the layer of the last defect
+  // taken, less the growth reach. Trees in flight are held to their own
+  // lowest defect, so a count rises only past clusters that are finished.
+  logic [ STEP_W-1:0] reach;
+  logic [LAYER_W-1:0] stream_floor;
+  logic [LAYER_W-1:0] low_layer;
+  logic [LAYER_W-1:0] final_candidate;
+  logic               marker_allowed;
+  logic               marker_push;
+  logic               correction_push_ready;
+
+  assign reach = edge_if.steps >> 1;
+
+  always_comb begin
+    low_layer = sequence_done ? commit_layers : stream_floor;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_busy[slot] && (slot_layer[slot] < low_layer)) low_layer = slot_layer[slot];
+    end
+    if (sequence_done && (slot_busy == '0)) begin
+      final_candidate = commit_layers;
+    end else begin
+      final_candidate = (STEP_W'(low_layer) > reach) ? LAYER_W'(STEP_W'(low_layer) - reach) : '0;
+      if (final_candidate > commit_layers) final_candidate = commit_layers;
+    end
+  end
+
+  // Markers wait until every toggle of a finished tree is queued before them
+  assign marker_allowed = !item_valid;
+  assign marker_push = ((state == ST_RUN) || (state == ST_FINISH)) && marker_allowed
+      && (final_pending > final_target) && correction_push_ready;
 
   // ===========================================================================
   // Decode control
   // ===========================================================================
 
-  logic sequence_end;
   logic queues_empty;
   logic carry_pop_valid;
   logic correction_pop_valid;
 
-  assign sequence_end = (skip && defect_head.last)
-      || ((sequence_state == SQ_TREE) && !tree_building && cluster_last);
-  assign queues_empty = !correction_pop_valid && !carry_pop_valid && !tree_busy;
+  assign queues_empty = !correction_pop_valid && !carry_pop_valid && !tree_busy && !reverse_busy
+      && (slot_busy == '0);
 
   assign scrub_enable = (state == ST_IDLE) || ((state == ST_START) && !lap_ok);
   assign decode_begin = (state == ST_START) && lap_ok && scrub_idle;
@@ -332,6 +475,8 @@ module cq_peel
       top           <= TOP_CLOSED;
       closure       <= 1'b0;
       stream_ended  <= 1'b0;
+      sequence_done <= 1'b0;
+      stream_floor  <= '0;
       done_q        <= 1'b0;
       final_target  <= '0;
       final_pending <= '0;
@@ -339,9 +484,10 @@ module cq_peel
       done_q <= 1'b0;
       if (beat_take && defect_if.last) stream_ended <= 1'b1;
       if (marker_push) final_target <= final_pending;
-      if (head_ready && !defect_head.empty && (final_candidate > final_pending)) begin
-        final_pending <= final_candidate;
+      if ((state == ST_RUN) || (state == ST_FINISH)) begin
+        if (final_candidate > final_pending) final_pending <= final_candidate;
       end
+      if (head_pop && !head.empty) stream_floor <= head.vertex.layer;
 
       case (state)
         ST_IDLE: begin
@@ -356,6 +502,8 @@ module cq_peel
         ST_START: begin
           if (decode_begin) begin
             stream_ended  <= 1'b0;
+            sequence_done <= 1'b0;
+            stream_floor  <= '0;
             final_target  <= '0;
             final_pending <= '0;
             state         <= ST_RUN;
@@ -363,8 +511,8 @@ module cq_peel
         end
 
         ST_RUN: begin
-          if (sequence_end) begin
-            final_pending <= commit_layers;
+          if (head_pop && head.last) begin
+            sequence_done <= 1'b1;
             state         <= ST_FINISH;
           end
         end
@@ -467,7 +615,7 @@ module cq_peel
   assign carry_if.valid = carry_pop_valid;
 
   // ===========================================================================
-  // Tree
+  // Trees
   // ===========================================================================
 
   cq_peel_tree u_tree (
@@ -477,21 +625,21 @@ module cq_peel
       .lap_ok            (lap_ok),
       .scrub_enable      (scrub_enable),
       .scrub_idle        (scrub_idle),
-      .commit_layers     (commit_layers),
-      .top               (top),
-      .closure           (closure),
       .check_valid       (check_valid),
       .check_addr        (root_head.root),
-      .check_rsp_valid   (check_rsp_valid),
       .check_visited     (check_visited),
       .start_valid       (start_valid),
+      .start_ready       (start_ready),
+      .start_slot        (start_slot),
       .start_root        (start_root),
-      .start_anchor      (root_head.boundary),
-      .start_anchor_index(root_head.anchor.edge_index),
+      .start_anchor      (head.root.boundary),
+      .start_anchor_index(head.root.anchor.edge_index),
+      .start_size        (head.root.size),
+      .built_valid       (built_valid),
+      .built_slot        (built_slot),
+      .built_base        (built_base),
+      .built_size        (built_size),
       .busy              (tree_busy),
-      .idle              (tree_idle),
-      .building          (tree_building),
-      .reversing         (tree_reversing),
       .find_valid        (tree_find_valid),
       .find_ready        (tree_find_ready),
       .find_vertex       (tree_find_vertex),
@@ -501,18 +649,45 @@ module cq_peel
       .graph_vertex      (graph_if.peel_vertex),
       .graph_rsp_valid   (graph_if.peel_rsp_valid),
       .graph_edges       (graph_if.peel_edges),
+      .reverse_query     (reverse_query),
       .lookup_valid      (edge_if.req_valid),
+      .lookup_ready      (edge_if.req_ready),
+      .lookup_present    (edge_if.req_present),
       .lookup_addr       (edge_if.req_addr),
       .lookup_rsp_valid  (edge_if.rsp_valid),
       .lookup_rsp_full   (edge_if.rsp_full),
-      .item_valid        (item_valid),
-      .item_ready        (item_ready),
-      .item_carry        (item_carry),
-      .item_layer        (item_layer),
-      .item_row          (item_row),
-      .item_col          (item_col),
-      .item_pos          (item_pos),
-      .root_unpaired     (root_unpaired)
+      .reverse_read      (reverse_read),
+      .reverse_index     (reverse_index),
+      .visit_data        (visit_data)
+  );
+
+  cq_peel_reverse u_reverse (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .commit_layers  (commit_layers),
+      .top            (top),
+      .closure        (closure),
+      .built_valid    (built_valid),
+      .built_slot     (built_slot),
+      .built_base     (built_base),
+      .built_size     (built_size),
+      .reverse_read   (reverse_read),
+      .reverse_index  (reverse_index),
+      .visit_data     (visit_data),
+      .reverse_query  (reverse_query),
+      .graph_rsp_valid(graph_if.peel_rsp_valid),
+      .graph_edges    (graph_if.peel_edges),
+      .item_valid     (item_valid),
+      .item_ready     (item_ready),
+      .item_carry     (item_carry),
+      .item_layer     (item_layer),
+      .item_row       (item_row),
+      .item_col       (item_col),
+      .item_pos       (item_pos),
+      .retire_valid   (retire_valid),
+      .retire_slot    (retire_slot),
+      .busy           (reverse_busy),
+      .root_unpaired  (root_unpaired)
   );
 
 endmodule

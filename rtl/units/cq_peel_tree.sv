@@ -1,5 +1,5 @@
 // =============================================================================
-// cq_peel_tree.sv  Spanning tree and leaf peeling of one cluster
+// cq_peel_tree.sv  Breadth-first trees of the clusters in flight
 // =============================================================================
 
 module cq_peel_tree
@@ -9,29 +9,31 @@ module cq_peel_tree
     input logic rst_n,
 
     // decode control
-    input  logic                  decode_begin,
-    output logic                  lap_ok,
-    input  logic                  scrub_enable,
-    output logic                  scrub_idle,
-    input  logic    [LAYER_W-1:0] commit_layers,
-    input  cq_top_e               top,
-    input  logic                  closure,
+    input  logic decode_begin,
+    output logic lap_ok,
+    input  logic scrub_enable,
+    output logic scrub_idle,
 
     // handled check on the root table root of a cluster
     input  logic                check_valid,
     input  logic [VERTEX_W-1:0] check_addr,
-    output logic                check_rsp_valid,
     output logic                check_visited,
 
     // cluster start
-    input  logic           start_valid,
-    input  cq_vertex_t     start_root,
-    input  logic           start_anchor,
-    input  cq_local_edge_e start_anchor_index,
-    output logic           busy,
-    output logic           idle,
-    output logic           building,
-    output logic           reversing,
+    input  logic                             start_valid,
+    output logic                             start_ready,
+    input  logic           [PEEL_SLOT_W-1:0] start_slot,
+    input  cq_vertex_t                       start_root,
+    input  logic                             start_anchor,
+    input  cq_local_edge_e                   start_anchor_index,
+    input  logic           [     SIZE_W-1:0] start_size,
+
+    // finished trees, in the order their last vertex was written
+    output logic                   built_valid,
+    output logic [PEEL_SLOT_W-1:0] built_slot,
+    output logic [   VERTEX_W-1:0] built_base,
+    output logic [     SIZE_W-1:0] built_size,
+    output logic                   busy,
 
     // defect-bit finds, answered in request order
     output logic       find_valid,
@@ -40,29 +42,25 @@ module cq_peel_tree
     input  logic       find_rsp_valid,
     input  logic       find_rsp_defect,
 
-    // decoding graph
+    // decoding graph, shared with the reverse pass
     output logic          graph_valid,
     output cq_vertex_t    graph_vertex,
     input  logic          graph_rsp_valid,
     input  cq_edge_list_t graph_edges,
+    input  logic          reverse_query,
 
     // full-edge lookups
-    output logic              lookup_valid,
-    output logic [EDGE_W-1:0] lookup_addr,
-    input  logic              lookup_rsp_valid,
-    input  logic              lookup_rsp_full,
+    output logic                               lookup_valid,
+    input  logic                               lookup_ready,
+    output logic [LOCAL_EDGES-1:0]             lookup_present,
+    output logic [LOCAL_EDGES-1:0][EDGE_W-1:0] lookup_addr,
+    input  logic                               lookup_rsp_valid,
+    input  logic [LOCAL_EDGES-1:0]             lookup_rsp_full,
 
-    // corrections and carries
-    output logic               item_valid,
-    input  logic               item_ready,
-    output logic               item_carry,
-    output logic [LAYER_W-1:0] item_layer,
-    output logic [  ROW_W-1:0] item_row,
-    output logic [  COL_W-1:0] item_col,
-    output logic [  POS_W-1:0] item_pos,
-
-    // root left odd without an anchor edge, for the checker
-    output logic root_unpaired
+    // visit list read port, the reverse pass first
+    input  logic                     reverse_read,
+    input  logic      [VERTEX_W-1:0] reverse_index,
+    output cq_visit_t                visit_data
 );
 
   // ===========================================================================
@@ -73,45 +71,44 @@ module cq_peel_tree
   // scrub rewrites every mark between decodes within LapLimit decodes.
   localparam int GenWidth = 9;
   localparam int LapLimit = 2 ** (GenWidth - 1) - 1;
-  localparam int CountWidth = $clog2(VERTEX_MAX + 1);
+  localparam int Slots = PEEL_TREES;
   localparam int ExpandDepth = 4;
   localparam int ExpandCountWidth = $clog2(ExpandDepth + 1);
-  localparam int FindDepth = 4;
-  localparam int FindCountWidth = $clog2(FindDepth + 1);
-  localparam int OutputDepth = 8;
-  localparam int OutputCountWidth = $clog2(OutputDepth + 1);
-  localparam int ReverseStages = 6;
+  localparam int ExpandStages = 6;
+  localparam int LookupDepth = EDGE_LOOKUP_DEPTH;
+  localparam int LookupIndexWidth = $clog2(LookupDepth);
+  localparam int LookupCountWidth = $clog2(LookupDepth + 1);
+  localparam int AppendDepth = 8;
+  localparam int AppendCountWidth = $clog2(AppendDepth + 1);
+  localparam int TokenStages = 4;
 
   typedef logic [GenWidth-1:0] gen_t;
   typedef logic [VERTEX_W-1:0] index_t;
-  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [SIZE_W-1:0] count_t;
+  typedef logic [PEEL_SLOT_W-1:0] slot_t;
   typedef logic [LOCAL_EDGES-1:0] edge_mask_t;
+  typedef logic [LookupIndexWidth-1:0] lookup_index_t;
 
   localparam index_t LastVertex = index_t'(VERTEX_MAX - 1);
 
   typedef struct packed {
-    cq_vertex_t     vertex;
-    index_t         parent;
-    logic           edge_valid;
-    cq_local_edge_e edge_index;
-  } visit_t;
-
-  typedef struct packed {
-    logic              present;
-    logic              boundary;
-    logic [EDGE_W-1:0] addr;
-    cq_vertex_t        neighbor;
-  } tree_edge_t;
-
-  typedef struct packed {
-    tree_edge_t [LOCAL_EDGES-1:0] edges;
-    index_t                       index;
-    logic                         skip_valid;
-    cq_local_edge_e               skip_index;
+    slot_t                              slot;
+    index_t                             index;
+    edge_mask_t                         mask;
+    cq_vertex_t [LOCAL_EDGES-1:0]       neighbors;
+    logic [LOCAL_EDGES-1:0][EDGE_W-1:0] addrs;
   } expand_t;
 
   typedef struct packed {
+    slot_t                        slot;
+    index_t                       index;
+    edge_mask_t                   mask;
+    cq_vertex_t [LOCAL_EDGES-1:0] neighbors;
+  } pending_t;
+
+  typedef struct packed {
     logic           valid;
+    slot_t          slot;
     index_t         parent;
     cq_local_edge_e index;
     cq_vertex_t     neighbor;
@@ -123,23 +120,18 @@ module cq_peel_tree
   } mark_t;
 
   typedef struct packed {
-    cq_vertex_t vertex;
-    index_t     index;
-  } find_t;
+    slot_t          slot;
+    index_t         index;
+    cq_vertex_t     vertex;
+    index_t         parent;
+    logic           edge_valid;
+    cq_local_edge_e edge_index;
+  } append_t;
 
   typedef struct packed {
-    logic               carry;
-    logic [LAYER_W-1:0] layer;
-    logic [ROW_W-1:0]   row;
-    logic [COL_W-1:0]   col;
-    logic [POS_W-1:0]   pos;
-  } item_t;
-
-  typedef enum logic [1:0] {
-    PH_IDLE    = 2'd0,
-    PH_BFS     = 2'd1,
-    PH_REVERSE = 2'd2
-  } phase_e;
+    append_t entry;
+    logic    defect;
+  } complete_t;
 
   // The reverse edge of local edge e, seen from its other end
   function automatic cq_local_edge_e opposite(cq_local_edge_e index);
@@ -152,8 +144,6 @@ module cq_peel_tree
       default:   return EDGE_DOWN;
     endcase
   endfunction
-
-  phase_e phase;
 
   // ===========================================================================
   // Generation and scrub
@@ -197,30 +187,18 @@ module cq_peel_tree
   // Memories
   // ===========================================================================
 
-  logic                  visited_read_q;
-  logic   [VERTEX_W-1:0] visited_read_addr_q;
-  gen_t                  visited_data;
-  logic                  visited_write_q;
-  logic   [VERTEX_W-1:0] visited_write_addr_q;
-  gen_t                  visited_write_data_q;
+  logic      visited_read_q;
+  index_t    visited_read_addr_q;
+  gen_t      visited_data;
+  logic      visited_write_q;
+  index_t    visited_write_addr_q;
+  gen_t      visited_write_data_q;
 
-  logic                  visit_read_q;
-  index_t                visit_read_addr_q;
-  visit_t                visit_data;
-  logic                  visit_write_q;
-  index_t                visit_write_addr_q;
-  visit_t                visit_write_data_q;
-
-  logic                  defect_read_q;
-  logic                  defect_data;
-  logic                  defect_write_q;
-  index_t                defect_write_addr_q;
-  logic                  defect_write_data_q;
-
-  logic                  toggle_write_q;
-  index_t                toggle_write_addr_q;
-  logic                  toggle_write_data_q;
-  logic                  toggle_data;
+  logic      visit_read_q;
+  index_t    visit_read_addr_q;
+  logic      visit_write_q;
+  index_t    visit_write_addr_q;
+  cq_visit_t visit_write_data_q;
 
   cq_sram_2p #(
       .WORDS(VERTEX_MAX),
@@ -237,7 +215,7 @@ module cq_peel_tree
 
   cq_sram_2p #(
       .WORDS(VERTEX_MAX),
-      .WIDTH($bits(visit_t))
+      .WIDTH($bits(cq_visit_t))
   ) u_visit (
       .clk          (clk),
       .read_enable  (visit_read_q),
@@ -248,177 +226,193 @@ module cq_peel_tree
       .write_data   (visit_write_data_q)
   );
 
-  cq_sram_2p #(
-      .WORDS(VERTEX_MAX),
-      .WIDTH(1)
-  ) u_defect (
-      .clk          (clk),
-      .read_enable  (defect_read_q),
-      .read_address (visit_read_addr_q),
-      .read_data    (defect_data),
-      .write_enable (defect_write_q),
-      .write_address(defect_write_addr_q),
-      .write_data   (defect_write_data_q)
-  );
-
-  cq_sram_2p #(
-      .WORDS(VERTEX_MAX),
-      .WIDTH(1)
-  ) u_toggle (
-      .clk          (clk),
-      .read_enable  (defect_read_q),
-      .read_address (visit_read_addr_q),
-      .read_data    (toggle_data),
-      .write_enable (toggle_write_q),
-      .write_address(toggle_write_addr_q),
-      .write_data   (toggle_write_data_q)
-  );
+  assign check_visited = (visited_data == gen);
 
   // ===========================================================================
-  // Handled check
+  // Slots
   // ===========================================================================
 
-  logic [2:0] check_stages_q;
+  logic      [Slots-1:0] building;
+  index_t                slot_base      [Slots];
+  count_t                slot_size      [Slots];
+  count_t                slot_head      [Slots];
+  count_t                slot_tail      [Slots];
+  count_t                slot_written   [Slots];
+  index_t                alloc;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      check_stages_q <= '0;
-    end else begin
-      check_stages_q <= {check_stages_q[1:0], check_valid};
+  logic      [Slots-1:0] tail_full;
+  logic      [Slots-1:0] eligible;
+  logic      [Slots-1:0] finished;
+  logic                  expand_issue;
+  slot_t                 expand_slot;
+  logic                  built_found;
+  logic                  append;
+  slot_t                 append_slot;
+  logic                  complete_write;
+  append_t               wait_head;
+  complete_t             complete_head;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      tail_full[slot] = (slot_tail[slot] == slot_size[slot]);
+      eligible[slot]  = building[slot] && (slot_head[slot] < slot_tail[slot]) && !tail_full[slot];
+      finished[slot]  = building[slot] && (slot_written[slot] == slot_size[slot]);
     end
   end
 
-  assign check_rsp_valid = check_stages_q[2];
-  assign check_visited   = (visited_data == gen);
+  // Lowest slot first, for expansions and for finished trees alike
+  always_comb begin
+    expand_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (eligible[slot]) expand_slot = slot_t'(slot);
+    end
+    built_slot  = '0;
+    built_found = 1'b0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (finished[slot]) begin
+        built_slot  = slot_t'(slot);
+        built_found = 1'b1;
+      end
+    end
+  end
+
+  assign built_valid = built_found;
+  assign built_base  = slot_base[built_slot];
+  assign built_size  = slot_size[built_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      building <= '0;
+      alloc    <= '0;
+    end else begin
+      if (decode_begin) alloc <= '0;
+      if (built_found) building[built_slot] <= 1'b0;
+      if (start_valid) begin
+        building[start_slot] <= 1'b1;
+        alloc                <= alloc + index_t'(start_size);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (start_valid && (start_slot == slot_t'(slot))) begin
+        slot_base[slot]    <= alloc;
+        slot_size[slot]    <= start_size;
+        slot_head[slot]    <= '0;
+        slot_tail[slot]    <= count_t'(1);
+        slot_written[slot] <= '0;
+      end else begin
+        if (expand_issue && (expand_slot == slot_t'(slot))) begin
+          slot_head[slot] <= slot_head[slot] + 1'b1;
+        end
+        if (append && (append_slot == slot_t'(slot))) begin
+          slot_tail[slot] <= slot_tail[slot] + 1'b1;
+        end
+        if (complete_write && (complete_head.entry.slot == slot_t'(slot))) begin
+          slot_written[slot] <= slot_written[slot] + 1'b1;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Expansion
   // ===========================================================================
 
-  count_t                                 tail;
-  count_t                                 head;
-  logic                                   expand_issue;
-  logic           [ ExpandCountWidth-1:0] expand_in_flight;
-  logic           [                  2:0] expand_stages_q;
-  index_t                                 expand_index_q     [        3];
-  logic                                   expand_data;
-  logic                                   graph_valid_q;
-  cq_vertex_t                             graph_vertex_q;
-  logic           [                  2:0] graph_meta_valid_q;
-  index_t                                 graph_index_q      [        3];
-  logic                                   graph_skip_q       [        3];
-  cq_local_edge_e                         graph_skip_index_q [        3];
-  logic                                   graph_reverse_q    [        3];
+  logic           [ExpandCountWidth-1:0] expand_in_flight;
+  logic           [    ExpandStages-1:0] expand_stages_q;
+  slot_t                                 expand_slot_q       [    ExpandStages];
+  index_t                                expand_index_q      [    ExpandStages];
+  logic                                  expand_skip_q       [3:ExpandStages-1];
+  cq_local_edge_e                        expand_skip_index_q [3:ExpandStages-1];
+  logic                                  expand_data;
+  logic                                  expand_push_valid;
+  expand_t                               expand_push_data;
+  logic                                  expand_pop_valid;
+  logic                                  expand_pop_ready;
+  expand_t                               expand_pop_data;
+  logic           [ExpandCountWidth-1:0] expand_count;
+  index_t                                expand_addr;
+  logic                                  graph_valid_q;
+  cq_vertex_t                            graph_vertex_q;
 
   // Credits keep these FIFOs from overflowing, so their push_ready is only
   // watched by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   expand_push_ready;
-  logic                                   find_push_ready;
-  logic                                   output_push_ready;
+  logic                                  expand_push_ready;
+  logic                                  append_push_ready;
+  logic                                  wait_push_ready;
+  logic                                  complete_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   expand_push_valid;
-  expand_t                                expand_push_data;
-  logic                                   expand_pop_valid;
-  logic                                   expand_pop_ready;
-  expand_t                                expand_pop_data;
-  logic           [ ExpandCountWidth-1:0] expand_count;
 
-  logic                                   find_push_valid;
-  find_t                                  find_push_data;
-  logic                                   find_pop_valid;
-  find_t                                  find_pop_data;
-  logic           [   FindCountWidth-1:0] find_count;
-  logic           [   FindCountWidth-1:0] finds_in_flight;
-  index_t                                 find_index_q       [FindDepth];
-  logic           [$clog2(FindDepth)-1:0] find_rsp_slot;
-  logic           [$clog2(FindDepth)-1:0] find_req_slot;
-
-  // Credits cover every vertex between the visit read and the buffer
-  assign expand_issue = (phase == PH_BFS) && (head != tail)
+  // Credits cover every vertex between the visit read and the FIFO
+  assign expand_issue = (|eligible) && !reverse_read
       && ((ExpandCountWidth + 1)'(expand_count) + (ExpandCountWidth + 1)'(expand_in_flight)
-          < (ExpandCountWidth + 1)'(ExpandDepth))
-      && ((FindCountWidth + 1)'(find_count) + (FindCountWidth + 1)'(expand_in_flight)
-          < (FindCountWidth + 1)'(FindDepth));
+          < (ExpandCountWidth + 1)'(ExpandDepth));
+  assign expand_addr = slot_base[expand_slot] + index_t'(slot_head[expand_slot]);
 
-  // The visit read is issued from flops one cycle after the decision, and
-  // its data arrives two cycles later in the third stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expand_in_flight <= '0;
       expand_stages_q  <= '0;
     end else begin
       expand_in_flight <= expand_in_flight + ExpandCountWidth'(expand_issue)
-          - ExpandCountWidth'(expand_push_valid);
-      expand_stages_q <= {expand_stages_q[1:0], expand_issue};
+          - ExpandCountWidth'(expand_stages_q[ExpandStages-1]);
+      expand_stages_q <= {expand_stages_q[ExpandStages-2:0], expand_issue};
     end
   end
 
-  always_ff @(posedge clk) begin
-    expand_index_q[0] <= index_t'(head);
-    expand_index_q[1] <= expand_index_q[0];
-    expand_index_q[2] <= expand_index_q[1];
-  end
-
+  // The visit data arrives in the third stage, the graph answer in the sixth
   assign expand_data = expand_stages_q[2];
 
-  // Vertex read for a graph query, in either phase
-  logic           reverse_query;
-  cq_vertex_t     reverse_vertex;
-  cq_local_edge_e reverse_edge_index;
+  always_ff @(posedge clk) begin
+    expand_slot_q[0]  <= expand_slot;
+    expand_index_q[0] <= expand_addr;
+    for (int stage = 1; stage < ExpandStages; stage++) begin
+      expand_slot_q[stage]  <= expand_slot_q[stage-1];
+      expand_index_q[stage] <= expand_index_q[stage-1];
+    end
+    expand_skip_q[3]       <= visit_data.edge_valid;
+    expand_skip_index_q[3] <= visit_data.edge_index;
+    for (int stage = 4; stage < ExpandStages; stage++) begin
+      expand_skip_q[stage]       <= expand_skip_q[stage-1];
+      expand_skip_index_q[stage] <= expand_skip_index_q[stage-1];
+    end
+  end
 
-  assign find_push_valid       = expand_data;
-  assign find_push_data.vertex = visit_data.vertex;
-  assign find_push_data.index  = expand_index_q[2];
-
+  // Expansion and reverse pass never read the visit list in the same cycle,
+  // so their graph queries never meet.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      graph_valid_q      <= 1'b0;
-      graph_meta_valid_q <= '0;
+      graph_valid_q <= 1'b0;
     end else begin
-      graph_valid_q      <= expand_data || reverse_query;
-      graph_meta_valid_q <= {graph_meta_valid_q[1:0], expand_data || reverse_query};
+      graph_valid_q <= expand_data || reverse_query;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (expand_data) begin
-      graph_vertex_q        <= visit_data.vertex;
-      graph_index_q[0]      <= expand_index_q[2];
-      graph_skip_q[0]       <= visit_data.edge_valid;
-      graph_skip_index_q[0] <= visit_data.edge_index;
-      graph_reverse_q[0]    <= 1'b0;
-    end else begin
-      graph_vertex_q        <= reverse_vertex;
-      graph_index_q[0]      <= '0;
-      graph_skip_q[0]       <= 1'b0;
-      graph_skip_index_q[0] <= reverse_edge_index;
-      graph_reverse_q[0]    <= 1'b1;
-    end
-    for (int stage = 1; stage < 3; stage++) begin
-      graph_index_q[stage]      <= graph_index_q[stage-1];
-      graph_skip_q[stage]       <= graph_skip_q[stage-1];
-      graph_skip_index_q[stage] <= graph_skip_index_q[stage-1];
-      graph_reverse_q[stage]    <= graph_reverse_q[stage-1];
-    end
+    graph_vertex_q <= visit_data.vertex;
   end
 
   assign graph_valid  = graph_valid_q;
   assign graph_vertex = graph_vertex_q;
 
+  // Boundary edges and the tree edge back to the parent are never followed
   always_comb begin
+    expand_push_data       = '0;
+    expand_push_data.slot  = expand_slot_q[ExpandStages-1];
+    expand_push_data.index = expand_index_q[ExpandStages-1];
     for (int index = 0; index < LOCAL_EDGES; index++) begin
-      expand_push_data.edges[index].present  = graph_edges[index].present;
-      expand_push_data.edges[index].boundary = graph_edges[index].boundary;
-      expand_push_data.edges[index].addr     = graph_edges[index].addr;
-      expand_push_data.edges[index].neighbor = graph_edges[index].neighbor;
+      expand_push_data.mask[index] = graph_edges[index].present && !graph_edges[index].boundary
+          && !(expand_skip_q[ExpandStages-1]
+               && (expand_skip_index_q[ExpandStages-1] == cq_local_edge_e'(index)));
+      expand_push_data.neighbors[index] = graph_edges[index].neighbor;
+      expand_push_data.addrs[index] = graph_edges[index].addr;
     end
-    expand_push_data.index      = graph_index_q[2];
-    expand_push_data.skip_valid = graph_skip_q[2];
-    expand_push_data.skip_index = graph_skip_index_q[2];
   end
 
-  assign expand_push_valid = graph_rsp_valid && graph_meta_valid_q[2] && !graph_reverse_q[2];
+  assign expand_push_valid = expand_stages_q[ExpandStages-1] && graph_rsp_valid;
 
   cq_fifo #(
       .WIDTH($bits(expand_t)),
@@ -436,60 +430,83 @@ module cq_peel_tree
   );
 
   // ===========================================================================
-  // Defect-bit finds
+  // Lookups
   // ===========================================================================
 
-  cq_fifo #(
-      .WIDTH($bits(find_t)),
-      .DEPTH(FindDepth)
-  ) u_find (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(find_push_valid),
-      .push_ready(find_push_ready),
-      .push_data (find_push_data),
-      .pop_valid (find_pop_valid),
-      .pop_ready (find_valid && find_ready),
-      .pop_data  (find_pop_data),
-      .count     (find_count)
-  );
+  pending_t                                         pending_q         [LookupDepth];
+  edge_mask_t                                       pending_full_q    [LookupDepth];
+  lookup_index_t                                    pending_alloc;
+  lookup_index_t                                    pending_answer;
+  lookup_index_t                                    pending_pop;
+  logic          [LookupCountWidth-1:0]             pending_count;
+  logic          [LookupCountWidth-1:0]             answered_count;
+  logic                                             lookup_load;
+  logic                                             lookup_drop;
+  logic                                             request_valid_q;
+  edge_mask_t                                       request_present_q;
+  logic          [     LOCAL_EDGES-1:0][EDGE_W-1:0] request_addr_q;
+  logic                                             pending_pop_fire;
 
-  // A find waits while every index slot holds an unanswered one
-  assign find_valid  = find_pop_valid && (finds_in_flight != FindCountWidth'(FindDepth));
-  assign find_vertex = find_pop_data.vertex;
+  // A vertex whose tree is already complete, or that has no edge left to
+  // follow, needs no lookup.
+  assign lookup_drop = expand_pop_valid
+      && (!building[expand_pop_data.slot] || (expand_pop_data.mask == '0));
 
-  // Indices of finds in flight, answered in order
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      finds_in_flight <= '0;
-      find_req_slot   <= '0;
-      find_rsp_slot   <= '0;
-    end else begin
-      finds_in_flight <= finds_in_flight + FindCountWidth'(find_valid && find_ready)
-          - FindCountWidth'(find_rsp_valid);
-      if (find_valid && find_ready) find_req_slot <= find_req_slot + 1'b1;
-      if (find_rsp_valid) find_rsp_slot <= find_rsp_slot + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (find_valid && find_ready) begin
-      find_index_q[find_req_slot] <= find_pop_data.index;
-    end
-  end
+  // Every entry from its request to its last token holds a place, so the
+  // outstanding lookups never exceed EDGE_LOOKUP_DEPTH.
+  assign lookup_load = expand_pop_valid && !lookup_drop
+      && (!request_valid_q || lookup_ready)
+      && (pending_count != LookupCountWidth'(LookupDepth));
+  assign expand_pop_ready = lookup_drop || lookup_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      defect_write_q <= 1'b0;
-    end else begin
-      defect_write_q <= find_rsp_valid;
+      request_valid_q <= 1'b0;
+    end else if (lookup_load) begin
+      request_valid_q <= 1'b1;
+    end else if (lookup_ready) begin
+      request_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (find_rsp_valid) begin
-      defect_write_addr_q <= find_index_q[find_rsp_slot];
-      defect_write_data_q <= find_rsp_defect;
+    if (lookup_load) begin
+      request_present_q <= expand_pop_data.mask;
+      request_addr_q    <= expand_pop_data.addrs;
+    end
+  end
+
+  assign lookup_valid   = request_valid_q;
+  assign lookup_present = request_present_q;
+  assign lookup_addr    = request_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_alloc  <= '0;
+      pending_answer <= '0;
+      pending_pop    <= '0;
+      pending_count  <= '0;
+      answered_count <= '0;
+    end else begin
+      if (lookup_load) pending_alloc <= pending_alloc + 1'b1;
+      if (lookup_rsp_valid) pending_answer <= pending_answer + 1'b1;
+      if (pending_pop_fire) pending_pop <= pending_pop + 1'b1;
+      pending_count <= pending_count + LookupCountWidth'(lookup_load)
+          - LookupCountWidth'(pending_pop_fire);
+      answered_count <= answered_count + LookupCountWidth'(lookup_rsp_valid)
+          - LookupCountWidth'(pending_pop_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_load) begin
+      pending_q[pending_alloc].slot      <= expand_pop_data.slot;
+      pending_q[pending_alloc].index     <= expand_pop_data.index;
+      pending_q[pending_alloc].mask      <= expand_pop_data.mask;
+      pending_q[pending_alloc].neighbors <= expand_pop_data.neighbors;
+    end
+    if (lookup_rsp_valid) begin
+      pending_full_q[pending_answer] <= lookup_rsp_full;
     end
   end
 
@@ -497,96 +514,69 @@ module cq_peel_tree
   // Edge tokens
   // ===========================================================================
 
-  edge_mask_t token_mask;
-  edge_mask_t emitted;
-  edge_mask_t remaining;
-  edge_mask_t pick;
-  logic       token_issue;
-  logic       token_last;
-  token_t     token_next;
-  token_t     token0_q;
-  token_t     token1_q;
-  token_t     token2_q;
-  token_t     token3_q;
-  logic       visited2;
-  logic       visited3_q;
+  pending_t                               token_source;
+  edge_mask_t                             emitted;
+  edge_mask_t                             remaining;
+  edge_mask_t                             pick;
+  logic                                   token_ready;
+  logic                                   token_issue;
+  logic                                   token_last;
+  token_t                                 token_next;
+  token_t     [          TokenStages-1:0] token_q;
+  logic                                   visited3_q;
+  logic       [$clog2(TokenStages+1)-1:0] tokens_in_flight;
+  logic       [     AppendCountWidth-1:0] append_count;
+
+  assign token_source = pending_q[pending_pop];
+  assign token_ready = (answered_count != '0);
+  assign remaining = building[token_source.slot]
+      ? (token_source.mask & pending_full_q[pending_pop] & ~emitted) : '0;
+  assign pick = remaining & (~remaining + 1'b1);
+  assign token_last = ((remaining & ~pick) == '0);
 
   always_comb begin
-    for (int index = 0; index < LOCAL_EDGES; index++) begin
-      token_mask[index] = expand_pop_data.edges[index].present
-          && !expand_pop_data.edges[index].boundary
-          && !(expand_pop_data.skip_valid && (expand_pop_data.skip_index == cq_local_edge_e'(index)));
+    tokens_in_flight = '0;
+    for (int stage = 0; stage < TokenStages; stage++) begin
+      tokens_in_flight = tokens_in_flight + ($clog2(TokenStages + 1))'(token_q[stage].valid);
     end
   end
 
-  assign remaining        = token_mask & ~emitted;
-  assign pick             = remaining & (~remaining + 1'b1);
-  assign token_last       = ((remaining & ~pick) == '0);
-  assign token_issue      = expand_pop_valid && (remaining != '0);
-
-  assign expand_pop_ready = expand_pop_valid && token_last;
+  // The handled check takes the visited read port first. Every token may
+  // become an append, so the append FIFO holds a place for each in flight.
+  assign token_issue = token_ready && (remaining != '0) && !check_valid
+      && ((AppendCountWidth + 1)'(append_count) + (AppendCountWidth + 1)'(tokens_in_flight)
+          < (AppendCountWidth + 1)'(AppendDepth));
+  assign pending_pop_fire = token_ready && ((remaining == '0) || (token_issue && token_last));
 
   always_comb begin
     token_next        = '0;
     token_next.valid  = token_issue;
-    token_next.parent = expand_pop_data.index;
+    token_next.slot   = token_source.slot;
+    token_next.parent = token_source.index;
     for (int index = 0; index < LOCAL_EDGES; index++) begin
       if (pick[index]) begin
         token_next.index    = cq_local_edge_e'(index);
-        token_next.neighbor = expand_pop_data.edges[index].neighbor;
+        token_next.neighbor = token_source.neighbors[index];
       end
-    end
-  end
-
-  logic [EDGE_W-1:0] token_addr;
-
-  always_comb begin
-    token_addr = '0;
-    for (int index = 0; index < LOCAL_EDGES; index++) begin
-      if (pick[index]) token_addr = expand_pop_data.edges[index].addr;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      emitted  <= '0;
-      token0_q <= '0;
-      token1_q <= '0;
-      token2_q <= '0;
-      token3_q <= '0;
+      emitted <= '0;
+      token_q <= '0;
     end else begin
-      if (expand_pop_valid) begin
-        emitted <= token_last ? '0 : (emitted | pick);
+      if (pending_pop_fire) begin
+        emitted <= '0;
+      end else if (token_issue) begin
+        emitted <= emitted | pick;
       end
-      token0_q <= token_next;
-      token1_q <= token0_q;
-      token2_q <= token1_q;
-      token3_q <= token2_q;
-    end
-  end
-
-  logic              lookup_valid_q;
-  logic [EDGE_W-1:0] lookup_addr_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-    end else begin
-      lookup_valid_q <= token_issue;
+      token_q <= {token_q[TokenStages-2:0], token_next};
     end
   end
 
   always_ff @(posedge clk) begin
-    lookup_addr_q <= token_addr;
-  end
-
-  assign lookup_valid = lookup_valid_q;
-  assign lookup_addr = lookup_addr_q;
-
-  assign visited2 = (visited_data == gen);
-
-  always_ff @(posedge clk) begin
-    visited3_q <= visited2;
+    visited3_q <= (visited_data == gen);
   end
 
   // ===========================================================================
@@ -594,187 +584,124 @@ module cq_peel_tree
   // ===========================================================================
 
   // Four appends may not have reached the visited RAM when a token read it
-  mark_t [3:0] appended_q;
-  logic        seen;
-  logic        append;
+  mark_t   [                 3:0] appended_q;
+  logic                           seen;
+  token_t                         token_due;
+  append_t                        append_push_data;
+  logic                           append_push_valid;
+  logic                           append_pop_valid;
+  append_t                        append_pop_data;
+  logic                           wait_pop_valid;
+  logic                           complete_pop_valid;
+  logic    [AppendCountWidth-1:0] wait_count;
+  logic    [AppendCountWidth-1:0] complete_count;
+
+  assign token_due = token_q[TokenStages-1];
 
   always_comb begin
     seen = visited3_q;
     for (int slot = 0; slot < 4; slot++) begin
-      if (appended_q[slot].valid && (appended_q[slot].index == token3_q.neighbor.addr)) seen = 1'b1;
+      if (appended_q[slot].valid && (appended_q[slot].index == token_due.neighbor.addr))
+        seen = 1'b1;
     end
   end
 
-  assign append = token3_q.valid && lookup_rsp_valid && lookup_rsp_full && !seen;
+  assign append      = token_due.valid && !seen;
+  assign append_slot = token_due.slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       appended_q <= '0;
     end else begin
       appended_q[0].valid <= append;
-      appended_q[0].index <= token3_q.neighbor.addr;
+      appended_q[0].index <= token_due.neighbor.addr;
       appended_q[3:1]     <= appended_q[2:0];
     end
   end
 
-  // ===========================================================================
-  // Reverse pass
-  // ===========================================================================
-
-  count_t                               reverse_next;
-  logic                                 reverse_issue;
-  logic   [          ReverseStages-1:0] reverse_stages_q;
-  index_t                               reverse_index_q   [3];
-  logic                                 reverse_data;
-  index_t                               reverse_index;
-  index_t                               pending_parent;
-  logic                                 pending_valid;
-  logic                                 pending_odd;
-  logic                                 children_odd;
-  logic                                 flushed;
-  logic                                 vertex_odd;
-  logic                                 reverse_root;
-  logic                                 flush;
-  mark_t  [                        2:0] flushed_q;
-  logic   [       OutputCountWidth-1:0] output_count;
-  logic   [$clog2(ReverseStages+1)-1:0] reverse_in_flight;
+  // A start waits for a cycle without an append and with room for its root
+  // beside a token issued in the same cycle
+  assign start_ready = !token_due.valid
+      && ((AppendCountWidth + 1)'(append_count) + (AppendCountWidth + 1)'(tokens_in_flight)
+          + (AppendCountWidth + 1)'(token_issue) < (AppendCountWidth + 1)'(AppendDepth));
 
   always_comb begin
-    reverse_in_flight = '0;
-    for (int stage = 0; stage < ReverseStages; stage++) begin
-      reverse_in_flight = reverse_in_flight + ($clog2(ReverseStages + 1))'(reverse_stages_q[stage]);
-    end
-  end
-
-  assign reverse_issue = (phase == PH_REVERSE) && (reverse_next != '0)
-      && ((OutputCountWidth + 1)'(output_count) + (OutputCountWidth + 1)'(reverse_in_flight)
-          < (OutputCountWidth + 1)'(OutputDepth));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reverse_stages_q <= '0;
+    append_push_data = '0;
+    if (start_valid) begin
+      append_push_data.slot       = start_slot;
+      append_push_data.index      = alloc;
+      append_push_data.vertex     = start_root;
+      append_push_data.parent     = alloc;
+      append_push_data.edge_valid = start_anchor;
+      append_push_data.edge_index = start_anchor_index;
     end else begin
-      reverse_stages_q <= {reverse_stages_q[ReverseStages-2:0], reverse_issue};
+      append_push_data.slot       = token_due.slot;
+      append_push_data.index      = slot_base[token_due.slot] + index_t'(slot_tail[token_due.slot]);
+      append_push_data.vertex     = token_due.neighbor;
+      append_push_data.parent     = token_due.parent;
+      append_push_data.edge_valid = 1'b1;
+      append_push_data.edge_index = opposite(token_due.index);
     end
   end
 
-  always_ff @(posedge clk) begin
-    reverse_index_q[0] <= index_t'(reverse_next - 1'b1);
-    reverse_index_q[1] <= reverse_index_q[0];
-    reverse_index_q[2] <= reverse_index_q[1];
-  end
-
-  assign reverse_data  = reverse_stages_q[2];
-  assign reverse_index = reverse_index_q[2];
-
-  // A flushed toggle may still be on its way into the RAM
-  always_comb begin
-    flushed = toggle_data;
-    for (int slot = 0; slot < 3; slot++) begin
-      if (flushed_q[slot].valid && (flushed_q[slot].index == reverse_index)) flushed = 1'b1;
-    end
-  end
-
-  // Children of one parent are contiguous in the visit list, so a single
-  // accumulator collects them. It is flushed to the toggle RAM when the
-  // parent changes, and the parent picks it up when its own turn comes.
-  assign children_odd = pending_valid && (pending_parent == reverse_index) && pending_odd;
-  assign vertex_odd = defect_data ^ children_odd ^ flushed;
-  assign reverse_root = (reverse_index == '0);
-  assign flush = reverse_data && !reverse_root && pending_valid && pending_odd
-      && (pending_parent != reverse_index) && (pending_parent != visit_data.parent);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_valid <= 1'b0;
-      pending_odd   <= 1'b0;
-      flushed_q     <= '0;
-    end else begin
-      if (reverse_data && !reverse_root) begin
-        if (pending_valid && (pending_parent == visit_data.parent)) begin
-          pending_odd <= pending_odd ^ vertex_odd;
-        end else begin
-          pending_valid  <= 1'b1;
-          pending_parent <= visit_data.parent;
-          pending_odd    <= vertex_odd;
-        end
-      end
-      if (phase == PH_IDLE) begin
-        pending_valid <= 1'b0;
-      end
-      flushed_q[0].valid <= flush;
-      flushed_q[0].index <= pending_parent;
-      flushed_q[2:1]     <= flushed_q[1:0];
-    end
-  end
-
-  assign reverse_query      = reverse_data && vertex_odd && visit_data.edge_valid;
-  assign reverse_vertex     = visit_data.vertex;
-  assign reverse_edge_index = visit_data.edge_index;
-  assign root_unpaired      = reverse_data && reverse_root && vertex_odd && !visit_data.edge_valid;
-
-  // ===========================================================================
-  // Routing
-  // ===========================================================================
-
-  // Routing reads only the kind, layer, qubit and position of the edge
-  /* verilator lint_off UNUSEDSIGNAL */
-  cq_edge_t correction_edge;
-  /* verilator lint_on UNUSEDSIGNAL */
-  item_t    item_next;
-  logic     item_push;
-  logic     top_carry;
-
-  always_comb begin
-    correction_edge = '0;
-    for (int index = 0; index < LOCAL_EDGES; index++) begin
-      if (graph_skip_index_q[2] == cq_local_edge_e'(index)) correction_edge = graph_edges[index];
-    end
-  end
-
-  assign top_carry = (top == TOP_OPEN_CARRY);
-
-  always_comb begin
-    item_next       = '0;
-    item_next.layer = correction_edge.lower_layer;
-    item_next.row   = correction_edge.qubit_row;
-    item_next.col   = correction_edge.qubit_col;
-    item_next.pos   = correction_edge.pos;
-    item_push       = 1'b0;
-    if (!correction_edge.time_edge) begin
-      item_push = (correction_edge.lower_layer < commit_layers);
-    end else if (correction_edge.boundary) begin
-      item_next.carry = 1'b1;
-      item_push       = top_carry;
-    end else begin
-      item_next.carry = 1'b1;
-      item_push = !closure && (correction_edge.lower_layer + 1'b1 == commit_layers);
-    end
-    item_push = item_push && graph_rsp_valid && graph_meta_valid_q[2] && graph_reverse_q[2];
-  end
-
-  item_t item_pop_data;
+  assign append_push_valid = start_valid || append;
 
   cq_fifo #(
-      .WIDTH($bits(item_t)),
-      .DEPTH(OutputDepth)
-  ) u_output (
+      .WIDTH($bits(append_t)),
+      .DEPTH(AppendDepth)
+  ) u_append (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(item_push),
-      .push_ready(output_push_ready),
-      .push_data (item_next),
-      .pop_valid (item_valid),
-      .pop_ready (item_ready),
-      .pop_data  (item_pop_data),
-      .count     (output_count)
+      .push_valid(append_push_valid),
+      .push_ready(append_push_ready),
+      .push_data (append_push_data),
+      .pop_valid (append_pop_valid),
+      .pop_ready (find_valid && find_ready),
+      .pop_data  (append_pop_data),
+      .count     (append_count)
   );
 
-  assign item_carry = item_pop_data.carry;
-  assign item_layer = item_pop_data.layer;
-  assign item_row   = item_pop_data.row;
-  assign item_col   = item_pop_data.col;
-  assign item_pos   = item_pop_data.pos;
+  // Every find from its request to the second write of its entry holds a
+  // place, so neither FIFO behind the find port can overflow.
+  assign find_valid = append_pop_valid
+      && ((AppendCountWidth + 1)'(wait_count) + (AppendCountWidth + 1)'(complete_count)
+          < (AppendCountWidth + 1)'(AppendDepth));
+  assign find_vertex = append_pop_data.vertex;
+
+  cq_fifo #(
+      .WIDTH($bits(append_t)),
+      .DEPTH(AppendDepth)
+  ) u_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(find_valid && find_ready),
+      .push_ready(wait_push_ready),
+      .push_data (append_pop_data),
+      .pop_valid (wait_pop_valid),
+      .pop_ready (find_rsp_valid),
+      .pop_data  (wait_head),
+      .count     (wait_count)
+  );
+
+  // The entry is written once at its append, so expansion never waits for
+  // the root table, and again with its defect bit when the find answers.
+  // Appends take the write port first.
+  cq_fifo #(
+      .WIDTH($bits(complete_t)),
+      .DEPTH(AppendDepth)
+  ) u_complete (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(find_rsp_valid),
+      .push_ready(complete_push_ready),
+      .push_data ({wait_head, find_rsp_defect}),
+      .pop_valid (complete_pop_valid),
+      .pop_ready (complete_write),
+      .pop_data  (complete_head),
+      .count     (complete_count)
+  );
+
+  assign complete_write = complete_pop_valid && !append_push_valid;
 
   // ===========================================================================
   // Memory ports
@@ -786,106 +713,51 @@ module cq_peel_tree
       visited_write_q <= 1'b0;
       visit_read_q    <= 1'b0;
       visit_write_q   <= 1'b0;
-      defect_read_q   <= 1'b0;
-      toggle_write_q  <= 1'b0;
     end else begin
       visited_read_q  <= check_valid || token_issue;
       visited_write_q <= scrub_write || start_valid || append;
-      visit_read_q    <= expand_issue || reverse_issue;
-      visit_write_q   <= start_valid || append;
-      defect_read_q   <= reverse_issue;
-      toggle_write_q  <= start_valid || append || flush;
+      visit_read_q    <= expand_issue || reverse_read;
+      visit_write_q   <= append_push_valid || complete_write;
     end
   end
 
   always_ff @(posedge clk) begin
     visited_read_addr_q <= check_valid ? check_addr : token_next.neighbor.addr;
-    visit_read_addr_q <= (phase == PH_REVERSE) ? index_t'(reverse_next - 1'b1) : index_t'(head);
+    visit_read_addr_q <= reverse_read ? reverse_index : expand_addr;
 
     visited_write_data_q <= gen;
     if (start_valid) begin
       visited_write_addr_q <= start_root.addr;
     end else if (append) begin
-      visited_write_addr_q <= token3_q.neighbor.addr;
+      visited_write_addr_q <= token_due.neighbor.addr;
     end else begin
       visited_write_addr_q <= scrub_addr;
     end
 
-    if (start_valid) begin
-      visit_write_addr_q            <= '0;
-      visit_write_data_q.vertex     <= start_root;
-      visit_write_data_q.parent     <= '0;
-      visit_write_data_q.edge_valid <= start_anchor;
-      visit_write_data_q.edge_index <= start_anchor_index;
-    end else begin
-      visit_write_addr_q            <= index_t'(tail);
-      visit_write_data_q.vertex     <= token3_q.neighbor;
-      visit_write_data_q.parent     <= token3_q.parent;
-      visit_write_data_q.edge_valid <= 1'b1;
-      visit_write_data_q.edge_index <= opposite(token3_q.index);
-    end
-
-    if (flush) begin
-      toggle_write_addr_q <= pending_parent;
-      toggle_write_data_q <= 1'b1;
-    end else begin
-      toggle_write_addr_q <= start_valid ? '0 : index_t'(tail);
-      toggle_write_data_q <= 1'b0;
+    if (append_push_valid) begin
+      visit_write_addr_q            <= append_push_data.index;
+      visit_write_data_q.vertex     <= append_push_data.vertex;
+      visit_write_data_q.parent     <= append_push_data.parent;
+      visit_write_data_q.edge_valid <= append_push_data.edge_valid;
+      visit_write_data_q.edge_index <= append_push_data.edge_index;
+      visit_write_data_q.defect     <= 1'b0;
+    end else if (complete_write) begin
+      visit_write_addr_q            <= complete_head.entry.index;
+      visit_write_data_q.vertex     <= complete_head.entry.vertex;
+      visit_write_data_q.parent     <= complete_head.entry.parent;
+      visit_write_data_q.edge_valid <= complete_head.entry.edge_valid;
+      visit_write_data_q.edge_index <= complete_head.entry.edge_index;
+      visit_write_data_q.defect     <= complete_head.defect;
     end
   end
 
   // ===========================================================================
-  // Phase control
+  // Status
   // ===========================================================================
 
-  logic bfs_quiet;
-  logic reverse_quiet;
-
-  assign bfs_quiet = (head == tail) && (expand_in_flight == '0) && !expand_pop_valid
-      && !token0_q.valid && !token1_q.valid && !token2_q.valid && !token3_q.valid
-      && !find_pop_valid && (finds_in_flight == '0) && !defect_write_q && !visit_write_q;
-  assign reverse_quiet = (reverse_next == '0) && (reverse_stages_q == '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase        <= PH_IDLE;
-      head         <= '0;
-      tail         <= '0;
-      reverse_next <= '0;
-    end else begin
-      if (expand_issue) head <= head + 1'b1;
-      if (append) tail <= tail + 1'b1;
-      if (reverse_issue) reverse_next <= reverse_next - 1'b1;
-
-      case (phase)
-        PH_IDLE: begin
-          if (start_valid) begin
-            head  <= '0;
-            tail  <= count_t'(1);
-            phase <= PH_BFS;
-          end
-        end
-
-        PH_BFS: begin
-          if (bfs_quiet) begin
-            reverse_next <= tail;
-            phase        <= PH_REVERSE;
-          end
-        end
-
-        PH_REVERSE: begin
-          if (reverse_quiet) phase <= PH_IDLE;
-        end
-
-        default: phase <= PH_IDLE;
-      endcase
-    end
-  end
-
-  assign busy       = (phase != PH_IDLE) || item_valid;
-  assign idle       = (phase == PH_IDLE);
-  assign building   = (phase == PH_BFS);
-  assign reversing  = (phase == PH_REVERSE);
+  assign busy = (|building) || (expand_stages_q != '0) || expand_pop_valid
+      || (pending_count != '0) || request_valid_q || (tokens_in_flight != '0)
+      || append_pop_valid || wait_pop_valid || complete_pop_valid || visit_write_q;
   assign scrub_idle = !visited_write_q;
 
 endmodule
