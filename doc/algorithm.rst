@@ -231,8 +231,10 @@ depends on them, and the reference model need not follow them.
 
 A window has ``n`` layers of which the first ``c`` form the commit region
 (``c = w`` for a normal window and ``c = n`` for a closure). A cluster is
-peeled when its lowest layer is below ``c``. Clusters are peeled in
-ascending order of their lowest defect.
+peeled when its lowest layer is below ``c``. Clusters are started in
+ascending order of their lowest defect. Several may be in progress at once
+and finish in any order, which changes no record because the corrections
+of a cluster depend on that cluster alone.
 
 4.2 Spanning tree
 ~~~~~~~~~~~~~~~~~
@@ -301,10 +303,14 @@ cleared anyway. The testbench checks this on every window.
 After ``G`` steps every vertex of a cluster lies at most ``R = floor(G/2)``
 layers below its lowest defect, because each layer below the lowest defect
 needs a time edge of at least two half-steps grown from above. Peeling
-reports the count of final commit layers: when it starts the cluster whose
-lowest defect lies in layer ``L``, every layer below ``L - R`` is final.
-All commit layers are final when peeling ends. A record is released once its
-round is final in both graphs.
+reports the count of final commit layers. Let ``M`` be the lowest of these
+layers: the layer of the last defect taken from the stream, and the layer
+of the lowest defect of every cluster still in progress. Every layer below
+``M - R`` is final, because a cluster not yet started has its lowest defect
+at or above the last defect taken. A cluster stays in progress until its
+last correction is queued ahead of the count. All commit layers are final
+when peeling ends. A record is released once its round is final in both
+graphs.
 
 5 Windows
 ---------

@@ -220,10 +220,42 @@ and a background scrubber clears stale tags in idle bank cycles.
 3.6 Support table lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cq_edge_if`` lets ``cq_peel`` read the full bit of an edge from the
-support table of ``cq_grow`` after growth, with the answer exactly
-``EDGE_LOOKUP_LATENCY`` cycles after the request. It also carries ``G``,
-the number of growth steps of the decode.
+``cq_edge_if`` lets ``cq_peel`` read the full bits of the six local edges
+of one vertex from the support table of ``cq_grow`` after growth. It also
+carries ``G``, the number of growth steps of the decode. Its signals are
+listed below.
+
+.. list-table:: Support table lookup signals
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``req_valid``, ``req_ready``
+     - peel to grow
+     - request handshake, one vertex per request
+   * - ``req_present[e]``, ``req_addr[e]``
+     - peel to grow
+     - slot ``e`` holds local edge ``e`` of the vertex, its present bit
+       and its edge address
+   * - ``rsp_valid``, ``rsp_full[e]``
+     - grow to peel
+     - one response per accepted request, in request order
+   * - ``steps``
+     - grow to peel
+     - ``G``
+
+``rsp_full[e]`` is the full bit of the edge in slot ``e`` at the end of
+growth, and 0 for a slot that is not present. ``cq_peel`` clears the
+present bit of boundary edges and of the tree edge back to the parent,
+because it never follows them. Lookups are made only while ``cq_grow`` is
+idle after the done of the decode being peeled and before the next decode
+starts, and ``cq_grow`` holds ``req_ready`` low at every other time.
+Responses cannot be stalled. Their latency is at least one cycle and may
+vary, so ``cq_peel`` keeps at most ``EDGE_LOOKUP_DEPTH`` (8) requests
+outstanding. The support table answers every lookup exactly
+``EDGE_LOOKUP_LATENCY`` (3) cycles after acceptance and takes one request
+per cycle.
 
 3.7 Corrections, carries and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,3 +301,59 @@ macros of at most 1,024 words and build arrays of at most 4,096 bits from
 flops. Per-decode state is made valid by generation tags, never by sweeping
 a RAM, and every RAM whose contents steer control is swept once after
 reset.
+
+The memories of one ``cq_peel`` at ``MAX_DISTANCE`` 17 are listed below,
+with the macros the wrapper picks for them.
+
+.. list-table:: Memories of cq_peel
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Macros
+     - Contents
+   * - visited marks
+     - 4,896 x 9
+     - 5 of 1,024 x 16
+     - generation tag per vertex, scrubbed between decodes
+   * - visit list
+     - 4,896 x 46
+     - 15 of 1,024 x 16
+     - vertex, parent, tree edge and defect bit per visit index
+   * - toggle words
+     - 612 x 8
+     - 3 of 256 x 8
+     - parity pushed up to a parent, eight visit indices per word
+
+5 Peeling
+---------
+
+``cq_peel`` builds the trees of up to ``PEEL_TREES`` (8) clusters at once
+in one shared pipeline, and peels finished trees one at a time in the
+order their building ended. Each tree holds a slot from its start until its
+last correction is queued. The visit list is divided among the trees of a
+decode by cluster size, which the root table reports, so every tree owns a
+contiguous range of visit indices. Trees of different clusters never share
+a vertex, so they share the visited marks. A tree is complete as soon as it
+holds as many vertices as its cluster, without expanding its last leaves.
+
+A defect starts a tree when its cluster is peeled, has no tree in flight
+and was not visited. Defects are checked one per cycle in stream order. A
+tree that starts marks every defect of its cluster that is still being
+checked, so a cluster is started once. The toggle words are written from a
+combining register as the reverse pass moves down the visit list, and a
+valid bit per word, cleared in one cycle at the end of each tree, stands in
+for clearing the words. The units of peeling are listed below.
+
+.. list-table:: Peeling units
+   :header-rows: 1
+
+   * - Unit
+     - Role
+   * - ``cq_peel``
+     - defect intake, handled check, slots, release count, output queues
+   * - ``cq_peel_tree``
+     - expansion, support-table lookups, appends and defect-bit finds of
+       every tree, visited marks and visit list
+   * - ``cq_peel_reverse``
+     - reverse pass, toggle words and correction routing

@@ -272,7 +272,7 @@ The cover points are ``cover property`` statements of the checker
 builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register and fusion queue
-handshake of ``cq_grow``. The cover points are listed below.
+handshake of ``cq_grow`` and the tree slots of ``cq_peel``. The cover points are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -331,6 +331,14 @@ handshake of ``cq_grow``. The cover points are listed below.
    * - ``cover_carry_epoch_closure``
      - Peeling an epoch closure carries a time-boundary edge into the next
        epoch.
+   * - ``cover_peel_two_trees``
+     - Peeling holds two or more cluster trees at once.
+   * - ``cover_peel_all_trees``
+     - Every one of the ``PEEL_TREES`` slots of a graph holds a tree.
+   * - ``cover_peel_tree_out_of_order``
+     - A tree finishes while a tree started before it is still in flight.
+   * - ``cover_peel_lookup_depth``
+     - ``EDGE_LOOKUP_DEPTH`` support-table lookups are outstanding.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

@@ -54,6 +54,8 @@ module cq_peel_check
     input logic append_push_ready,
     input logic wait_push_valid,
     input logic wait_push_ready,
+    input logic complete_push_valid,
+    input logic complete_push_ready,
     input logic item_push,
     input logic item_push_ready,
     input logic graph_due,
@@ -85,7 +87,7 @@ module cq_peel_check
     input logic                   queue_push_ready,
     input logic                   defect_push_ready,
     input logic                   start_claimed,
-    input logic [   VERTEX_W-1:0] start_root
+    input logic [   VERTEX_W-1:0] start_cluster
 );
 
   // Encoding of cq_peel's decode state
@@ -152,6 +154,10 @@ module cq_peel_check
   append_no_overflow :
   assert property (append_push_valid |-> append_push_ready)
   else $error("append FIFO overflow");
+
+  complete_no_overflow :
+  assert property (complete_push_valid |-> complete_push_ready)
+  else $error("defect-bit FIFO overflow");
 
   wait_no_overflow :
   assert property (wait_push_valid |-> wait_push_ready)
@@ -228,12 +234,12 @@ module cq_peel_check
     if (!rst_n || decode_begin) begin
       started <= '0;
     end else if (start_valid) begin
-      started[start_root] <= 1'b1;
+      started[start_cluster] <= 1'b1;
     end
   end
 
   peeled_once :
-  assert property (start_valid |-> !started[start_root] && !start_claimed)
+  assert property (start_valid |-> !started[start_cluster] && !start_claimed)
   else $error("cluster started twice in one decode");
 
   start_free_slot :
@@ -320,71 +326,73 @@ module cq_peel_check
 endmodule
 
 bind cq_peel cq_peel_check u_peel_check (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .state            (state),
-    .defect_valid     (defect_if.valid),
-    .defect_ready     (defect_if.ready),
-    .defect_vertex    (defect_if.vertex),
-    .defect_last      (defect_if.last),
-    .defect_empty     (defect_if.empty),
-    .done             (defect_if.done),
-    .decode_begin     (decode_begin),
-    .find_valid       (uf_if.peel_valid),
-    .find_ready       (uf_if.peel_ready),
-    .find_vertex      (uf_if.peel_vertex),
-    .find_rsp_valid   (uf_if.peel_rsp_valid),
-    .request_pop_valid(request_pop_valid),
-    .root_push_valid  (root_push_valid),
-    .root_push_ready  (root_push_ready),
-    .correction_valid (correction_if.valid),
-    .correction_ready (correction_if.ready),
-    .correction_layer (correction_if.layer),
-    .correction_row   (correction_if.qubit_row),
-    .correction_col   (correction_if.qubit_col),
-    .final_layers     (correction_if.final_layers),
-    .correction_done  (correction_if.done),
-    .carry_valid      (carry_if.valid),
-    .carry_ready      (carry_if.ready),
-    .carry_pos        (carry_if.pos),
-    .commit_layers    (commit_layers),
-    .start_valid      (start_valid),
-    .start_parity     (head.root.parity),
-    .start_boundary   (head.root.boundary),
-    .start_anchor     (head.root.anchor.valid),
-    .root_unpaired    (root_unpaired),
-    .expand_push_valid(u_tree.expand_push_valid),
-    .expand_push_ready(u_tree.expand_push_ready),
-    .append_push_valid(u_tree.append_push_valid),
-    .append_push_ready(u_tree.append_push_ready),
-    .wait_push_valid  (tree_find_valid && tree_find_ready),
-    .wait_push_ready  (u_tree.wait_push_ready),
-    .item_push        (u_reverse.item_push),
-    .item_push_ready  (u_reverse.output_push_ready),
-    .graph_due        (u_tree.expand_stages_q[5] || u_reverse.query_q[5]),
-    .graph_rsp_valid  (graph_if.peel_rsp_valid),
-    .scrub_enable     (scrub_enable),
-    .tree_start       (start_valid),
-    .tree_append      (u_tree.append),
-    .tree_busy        (tree_busy || reverse_busy),
-    .lookup_valid     (edge_if.req_valid),
-    .lookup_ready     (edge_if.req_ready),
-    .lookup_accept    (lookup_accept),
-    .lookup_present   (edge_if.req_present),
-    .lookup_addr      (edge_if.req_addr),
-    .lookup_rsp_valid (edge_if.rsp_valid),
-    .slot_busy        (slot_busy),
-    .start_slot       (start_slot),
-    .retire_valid     (retire_valid),
-    .retire_slot      (retire_slot),
-    .built_valid      (built_valid),
-    .built_slot       (built_slot),
-    .append_valid     (u_tree.append),
-    .append_slot      (u_tree.append_slot),
-    .building         (u_tree.building),
-    .tail_full        (u_tree.tail_full),
-    .queue_push_ready (u_reverse.queue_push_ready),
-    .defect_push_ready(defect_push_ready),
-    .start_claimed    (head_claimed),
-    .start_root       (start_cluster)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .state              (state),
+    .defect_valid       (defect_if.valid),
+    .defect_ready       (defect_if.ready),
+    .defect_vertex      (defect_if.vertex),
+    .defect_last        (defect_if.last),
+    .defect_empty       (defect_if.empty),
+    .done               (defect_if.done),
+    .decode_begin       (decode_begin),
+    .find_valid         (uf_if.peel_valid),
+    .find_ready         (uf_if.peel_ready),
+    .find_vertex        (uf_if.peel_vertex),
+    .find_rsp_valid     (uf_if.peel_rsp_valid),
+    .request_pop_valid  (request_pop_valid),
+    .root_push_valid    (root_push_valid),
+    .root_push_ready    (root_push_ready),
+    .correction_valid   (correction_if.valid),
+    .correction_ready   (correction_if.ready),
+    .correction_layer   (correction_if.layer),
+    .correction_row     (correction_if.qubit_row),
+    .correction_col     (correction_if.qubit_col),
+    .final_layers       (correction_if.final_layers),
+    .correction_done    (correction_if.done),
+    .carry_valid        (carry_if.valid),
+    .carry_ready        (carry_if.ready),
+    .carry_pos          (carry_if.pos),
+    .commit_layers      (commit_layers),
+    .start_valid        (start_valid),
+    .start_parity       (head.root.parity),
+    .start_boundary     (head.root.boundary),
+    .start_anchor       (head.root.anchor.valid),
+    .root_unpaired      (root_unpaired),
+    .expand_push_valid  (u_tree.expand_push_valid),
+    .expand_push_ready  (u_tree.expand_push_ready),
+    .append_push_valid  (u_tree.append_push_valid),
+    .append_push_ready  (u_tree.append_push_ready),
+    .wait_push_valid    (tree_find_valid && tree_find_ready),
+    .wait_push_ready    (u_tree.wait_push_ready),
+    .complete_push_valid(tree_find_rsp_valid),
+    .complete_push_ready(u_tree.complete_push_ready),
+    .item_push          (u_reverse.item_push),
+    .item_push_ready    (u_reverse.output_push_ready),
+    .graph_due          (u_tree.expand_stages_q[5] || u_reverse.query_q[5]),
+    .graph_rsp_valid    (graph_if.peel_rsp_valid),
+    .scrub_enable       (scrub_enable),
+    .tree_start         (start_valid),
+    .tree_append        (u_tree.append),
+    .tree_busy          (tree_busy || reverse_busy),
+    .lookup_valid       (edge_if.req_valid),
+    .lookup_ready       (edge_if.req_ready),
+    .lookup_accept      (lookup_accept),
+    .lookup_present     (edge_if.req_present),
+    .lookup_addr        (edge_if.req_addr),
+    .lookup_rsp_valid   (edge_if.rsp_valid),
+    .slot_busy          (slot_busy),
+    .start_slot         (start_slot),
+    .retire_valid       (retire_valid),
+    .retire_slot        (retire_slot),
+    .built_valid        (built_valid),
+    .built_slot         (built_slot),
+    .append_valid       (u_tree.append),
+    .append_slot        (u_tree.append_slot),
+    .building           (u_tree.building),
+    .tail_full          (u_tree.tail_full),
+    .queue_push_ready   (u_reverse.queue_push_ready),
+    .defect_push_ready  (defect_push_ready),
+    .start_claimed      (head_claimed),
+    .start_cluster      (start_cluster)
 );

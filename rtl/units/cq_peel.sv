@@ -35,6 +35,7 @@ module cq_peel
   localparam int CheckDepth = 4;
   localparam int CheckIndexWidth = $clog2(CheckDepth);
   localparam int CheckCountWidth = $clog2(CheckDepth + 1);
+  localparam int HeldWidth = $clog2(CheckStages + CheckDepth + 1);
   localparam int Slots = PEEL_TREES;
 
   typedef logic [PEEL_SLOT_W-1:0] slot_t;
@@ -300,25 +301,25 @@ module cq_peel
   // handled when its root table root was visited, or when a tree of the same
   // cluster was in flight at any time between its read and its turn. Trees
   // started meanwhile mark the entries of their cluster.
-  check_t                                        check_next;
-  logic                                          check_enter;
-  logic   [                     CheckStages-1:0] stage_valid_q;
-  check_t                                        stage_q         [CheckStages];
-  check_t                                        queue_q         [ CheckDepth];
-  logic   [                 CheckIndexWidth-1:0] queue_write;
-  logic   [                 CheckIndexWidth-1:0] queue_read;
-  logic   [                 CheckCountWidth-1:0] queue_count;
-  logic   [$clog2(CheckStages+CheckDepth+1)-1:0] check_held;
-  logic                                          head_valid;
-  logic                                          head_skip;
-  logic                                          head_pop;
-  logic                                          queue_push;
-  check_t                                        queue_push_data;
+  check_t                       check_next;
+  logic                         check_enter;
+  logic   [    CheckStages-1:0] stage_valid_q;
+  check_t                       stage_q         [CheckStages];
+  check_t                       queue_q         [ CheckDepth];
+  logic   [CheckIndexWidth-1:0] queue_write;
+  logic   [CheckIndexWidth-1:0] queue_read;
+  logic   [CheckCountWidth-1:0] queue_count;
+  logic   [      HeldWidth-1:0] check_held;
+  logic                         head_valid;
+  logic                         head_skip;
+  logic                         head_pop;
+  logic                         queue_push;
+  check_t                       queue_push_data;
 
   always_comb begin
-    check_held = ($clog2(CheckStages + CheckDepth + 1))'(queue_count);
+    check_held = HeldWidth'(queue_count);
     for (int stage = 0; stage < CheckStages; stage++) begin
-      check_held = check_held + ($clog2(CheckStages + CheckDepth + 1))'(stage_valid_q[stage]);
+      check_held = check_held + HeldWidth'(stage_valid_q[stage]);
     end
   end
 
@@ -334,9 +335,7 @@ module cq_peel
 
   assign check_enter = (state == ST_RUN) && defect_pop_valid
       && (defect_head.empty || root_pop_valid)
-      && (check_held < ($clog2(
-      CheckStages + CheckDepth + 1
-  ))'(CheckDepth));
+      && (check_held < HeldWidth'(CheckDepth));
   assign check_valid = check_enter && !check_next.empty && !check_next.buffer;
   assign defect_pop_ready = check_enter;
   assign root_pop_ready = check_enter && !defect_head.empty;
@@ -428,6 +427,8 @@ module cq_peel
   // lowest defect, so a count rises only past clusters that are finished.
   logic [ STEP_W-1:0] reach;
   logic [LAYER_W-1:0] stream_floor;
+  logic [LAYER_W-1:0] slot_low              [2*Slots-1];
+  logic [LAYER_W-1:0] slot_low_q;
   logic [LAYER_W-1:0] low_layer;
   logic [LAYER_W-1:0] final_candidate;
   logic               marker_allowed;
@@ -436,11 +437,30 @@ module cq_peel
 
   assign reach = edge_if.steps >> 1;
 
+  // Lowest layer of the busy slots, as a tree of pairwise minima
   always_comb begin
-    low_layer = sequence_done ? commit_layers : stream_floor;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_busy[slot] && (slot_layer[slot] < low_layer)) low_layer = slot_layer[slot];
+      slot_low[Slots-1+slot] = slot_busy[slot] ? slot_layer[slot] : '1;
     end
+    for (int node = Slots - 2; node >= 0; node--) begin
+      slot_low[node] = (slot_low[2*node+1] < slot_low[2*node+2]) ? slot_low[2*node+1]
+                                                                 : slot_low[2*node+2];
+    end
+  end
+
+  // The slot minimum is a cycle old. It never falls, because a tree starts
+  // at the layer of the last defect taken, so the old value is the safe one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_low_q <= '1;
+    end else begin
+      slot_low_q <= slot_low[0];
+    end
+  end
+
+  always_comb begin
+    low_layer = stream_floor;
+    if (slot_low_q < low_layer) low_layer = slot_low_q;
     if (sequence_done && (slot_busy == '0)) begin
       final_candidate = commit_layers;
     end else begin
