@@ -619,11 +619,12 @@ module cq_peel_tree
     end
   end
 
-  // A start waits for a cycle without an append and with room for its root
-  // beside a token issued in the same cycle
+  // A start waits for a cycle without an append. It keeps one place free for
+  // a token issued in the same cycle, to keep the token decision off the
+  // start path.
   assign start_ready = !token_due.valid
       && ((AppendCountWidth + 1)'(append_count) + (AppendCountWidth + 1)'(tokens_in_flight)
-          + (AppendCountWidth + 1)'(token_issue) < (AppendCountWidth + 1)'(AppendDepth));
+          < (AppendCountWidth + 1)'(AppendDepth - 1));
 
   always_comb begin
     append_push_data = '0;
