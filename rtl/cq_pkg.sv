@@ -237,6 +237,22 @@ package cq_pkg;
   typedef cq_edge_t [LOCAL_EDGES-1:0] cq_edge_list_t;
 
   // ---------------------------------------------------------------------------
+  // Peeling
+  // ---------------------------------------------------------------------------
+  localparam int PEEL_TREES     = 8;
+  localparam int PEEL_SLOT_W    = $clog2(PEEL_TREES);
+  localparam int TOGGLE_W       = 8;
+  localparam int TOGGLE_WORDS   = (VERTEX_MAX + TOGGLE_W - 1) / TOGGLE_W;
+
+  typedef struct packed {
+    cq_vertex_t           vertex;
+    logic [VERTEX_W-1:0]  parent;
+    logic                 edge_valid;
+    cq_local_edge_e       edge_index;
+    logic                 defect;
+  } cq_visit_t;
+
+  // ---------------------------------------------------------------------------
   // Union-find requests
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -410,6 +426,7 @@ package cq_pkg;
   localparam int SRAM_LATENCY        = 2;
   localparam int GRAPH_LATENCY       = 2;
   localparam int EDGE_LOOKUP_LATENCY = 3;
+  localparam int EDGE_LOOKUP_DEPTH   = 8;
   localparam int VALIDATE_CYCLES     = 4;
 
 endpackage
