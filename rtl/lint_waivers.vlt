@@ -16,3 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_desc_if.sv" -match "*read_word*"
 // One geometry serves graph, grow and peel; the graph reads only bank,
 // distance, layers and top
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_graph_if.sv" -match "*geometry*"
+
+// cq_peel still looks up one edge at a time in slot 0 of the support-table
+// lookup, so the other five response bits are not read yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_edge_if.sv" -match "*rsp_full*"

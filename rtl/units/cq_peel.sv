@@ -502,9 +502,9 @@ module cq_peel
       .graph_rsp_valid   (graph_if.peel_rsp_valid),
       .graph_edges       (graph_if.peel_edges),
       .lookup_valid      (edge_if.req_valid),
-      .lookup_addr       (edge_if.req_addr),
+      .lookup_addr       (edge_if.req_addr[0]),
       .lookup_rsp_valid  (edge_if.rsp_valid),
-      .lookup_rsp_full   (edge_if.rsp_full),
+      .lookup_rsp_full   (edge_if.rsp_full[0]),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
       .item_carry        (item_carry),
@@ -514,5 +514,8 @@ module cq_peel
       .item_pos          (item_pos),
       .root_unpaired     (root_unpaired)
   );
+
+  assign edge_if.req_present = 6'b000001;
+  assign edge_if.req_addr[LOCAL_EDGES-1:1] = '0;
 
 endmodule
