@@ -3,6 +3,7 @@
 // =============================================================================
 rtl/cq_pkg.sv
 rtl/units/cq_uf_pkg.sv
+rtl/units/cq_grow_pkg.sv
 rtl/if/cq_bank_if.sv
 rtl/if/cq_arm_if.sv
 rtl/if/cq_desc_if.sv
@@ -28,9 +29,11 @@ rtl/units/cq_frame_store.sv
 rtl/units/cq_graph.sv
 rtl/units/cq_graph_query.sv
 rtl/units/cq_grow.sv
+rtl/units/cq_grow_collect.sv
 rtl/units/cq_grow_lane.sv
 rtl/units/cq_grow_queue.sv
 rtl/units/cq_grow_support.sv
+rtl/units/cq_grow_wide_queue.sv
 rtl/units/cq_ingress.sv
 rtl/units/cq_peel.sv
 rtl/units/cq_peel_tree.sv

@@ -51,7 +51,17 @@ bind engine_wrap cq_cover_points u_cover_points (
     .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
-    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
+    .grow_token_valid ({g_engine[1].u_grow.token_valid, g_engine[0].u_grow.token_valid}),
+    .grow_token_read  ({g_engine[1].u_grow.token_read, g_engine[0].u_grow.token_read}),
+    .grow_token_bank  ({g_engine[1].u_grow.token_bank, g_engine[0].u_grow.token_bank}),
+    .grow_token_word  ({g_engine[1].u_grow.token_word, g_engine[0].u_grow.token_word}),
+    .grow_token_enable({g_engine[1].u_grow.scan_credit, g_engine[0].u_grow.scan_credit}),
+    .grow_group_fire  ({g_engine[1].u_grow.dispatch_fire, g_engine[0].u_grow.dispatch_fire}),
+    .grow_group_lanes ({g_engine[1].u_grow.sorted.lanes, g_engine[0].u_grow.sorted.lanes}),
+    .grow_group_vertex({g_engine[1].u_grow.sorted.vertex, g_engine[0].u_grow.sorted.vertex}),
+    .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
+    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes})
 );
 
 // The uf bench drives one root table as graph 0
@@ -102,5 +112,15 @@ bind uf_wrap cq_cover_points u_cover_points (
     .uf_rsp          ({{$bits(uf_if.lane_rsp) {1'b0}}, uf_if.lane_rsp}),
     .grow_state      ('0),
     .event_push_valid('0),
-    .event_push_ready('0)
+    .event_push_ready('0),
+    .grow_token_valid ('0),
+    .grow_token_read  ('0),
+    .grow_token_bank  ('0),
+    .grow_token_word  ('0),
+    .grow_token_enable('0),
+    .grow_group_fire  ('0),
+    .grow_group_lanes ('0),
+    .grow_group_vertex('0),
+    .grow_query_valid ('0),
+    .grow_event_lanes ('0)
 );

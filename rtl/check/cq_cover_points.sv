@@ -4,6 +4,7 @@
 
 module cq_cover_points
   import cq_pkg::*;
+  import cq_grow_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -65,11 +66,24 @@ module cq_cover_points
     input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
     input logic         [GRAPHS-1:0][             3:0] grow_state,
     input logic         [GRAPHS-1:0]                   event_push_valid,
-    input logic         [GRAPHS-1:0]                   event_push_ready
+    input logic         [GRAPHS-1:0]                   event_push_ready,
+
+    // growth lanes and support banks
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_token_valid,
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_token_read,
+    input cq_support_bank_t [GRAPHS-1:0][GROW_LANES-1:0] grow_token_bank,
+    input cq_support_word_t [GRAPHS-1:0][GROW_LANES-1:0] grow_token_word,
+    input logic             [GRAPHS-1:0]                 grow_token_enable,
+    input logic             [GRAPHS-1:0]                 grow_group_fire,
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_group_lanes,
+    input cq_vertex_t       [GRAPHS-1:0][GROW_LANES-1:0] grow_group_vertex,
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_query_valid,
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_event_lanes
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Phase encoding of cq_grow's recovery scan, as in cq_grow_check
+  // Phase encodings of cq_grow, as in cq_grow_check
+  localparam logic [3:0] GrowStateUnion = 4'd6;
   localparam logic [3:0] GrowStateScan = 4'd7;
   localparam int StallCountW = 8;
   localparam int OutputStallCycles = 100;
@@ -332,6 +346,103 @@ module cq_cover_points
   end
 
   // ===========================================================================
+  // cq_grow lanes and support banks
+  // ===========================================================================
+  logic [GRAPHS-1:0] bank_shared;
+  logic [GRAPHS-1:0] edge_both_ends;
+  logic [GRAPHS-1:0] group_neighbors;
+  logic [GRAPHS-1:0] group_full;
+  logic [GRAPHS-1:0] queries_all_lanes;
+  logic [GRAPHS-1:0] events_all_lanes;
+  logic [GRAPHS-1:0] scan_waits;
+  logic [GRAPHS-1:0] overflow_recovered;
+
+  // Vertices a and b of graph g are joined by a spatial or a time edge. The
+  // address is not needed for that.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic adjacent(input int g, input cq_vertex_t a, input cq_vertex_t b);
+    int column_a;
+    int column_b;
+    column_a = (g == int'(GRAPH_X)) ? 2 * int'(a.k) + 2 - int'(a.row[0])
+                                    : 2 * int'(a.k) + 1 - int'(a.row[0]);
+    column_b = (g == int'(GRAPH_X)) ? 2 * int'(b.k) + 2 - int'(b.row[0])
+                                    : 2 * int'(b.k) + 1 - int'(b.row[0]);
+    if (a.layer == b.layer) begin
+      return (int'(b.row) - int'(a.row) == 1 || int'(a.row) - int'(b.row) == 1)
+          && (column_b - column_a == 1 || column_a - column_b == 1);
+    end
+    return a.row == b.row && a.k == b.k
+        && (int'(b.layer) - int'(a.layer) == 1 || int'(a.layer) - int'(b.layer) == 1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_grow
+    logic [GROW_LANES-1:0] reads;
+
+    assign reads = grow_token_valid[g] & grow_token_read[g];
+
+    always_comb begin
+      bank_shared[g]     = 1'b0;
+      edge_both_ends[g]  = 1'b0;
+      group_neighbors[g] = 1'b0;
+      for (int lane = 0; lane < GROW_LANES; lane++) begin
+        for (int lower = 0; lower < lane; lower++) begin
+          if (reads[lane] && reads[lower]
+              && grow_token_bank[g][lane] == grow_token_bank[g][lower]) begin
+            if (grow_token_word[g][lane] == grow_token_word[g][lower]) edge_both_ends[g] = 1'b1;
+            else bank_shared[g] = 1'b1;
+          end
+          if (grow_group_fire[g] && grow_group_lanes[g][lane] && grow_group_lanes[g][lower]
+              && adjacent(g, grow_group_vertex[g][lower], grow_group_vertex[g][lane])) begin
+            group_neighbors[g] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign group_full[g]        = grow_group_fire[g] && (&grow_group_lanes[g]);
+    assign queries_all_lanes[g] = &grow_query_valid[g];
+    assign events_all_lanes[g]  = &grow_event_lanes[g];
+    assign scan_waits[g]        = grow_state[g] == GrowStateScan && !grow_token_enable[g]
+        && reads != '0;
+
+    // An overflow counts as recovered once its scan hands back to the union
+    // phase
+    logic scan_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || decode_start[g]) scan_seen <= 1'b0;
+      else if (overflow_scan[g]) scan_seen <= 1'b1;
+    end
+
+    assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateUnion;
+  end
+
+  cover_grow_bank_shared :
+  cover property (|bank_shared);
+
+  cover_grow_edge_both_ends :
+  cover property (|edge_both_ends);
+
+  cover_grow_group_neighbors :
+  cover property (|group_neighbors);
+
+  cover_grow_group_of_four :
+  cover property (|group_full);
+
+  cover_grow_queries_all_lanes :
+  cover property (|queries_all_lanes);
+
+  cover_grow_events_all_lanes :
+  cover property (|events_all_lanes);
+
+  cover_grow_scan_waits_for_room :
+  cover property (|scan_waits);
+
+  cover_grow_overflow_recovered :
+  cover property (|overflow_recovered);
+
+  // ===========================================================================
   // Window formation rules
   // ===========================================================================
   cover_window_normal :
@@ -520,5 +631,15 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
-    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
+    .grow_token_valid ({g_engine[1].u_grow.token_valid, g_engine[0].u_grow.token_valid}),
+    .grow_token_read  ({g_engine[1].u_grow.token_read, g_engine[0].u_grow.token_read}),
+    .grow_token_bank  ({g_engine[1].u_grow.token_bank, g_engine[0].u_grow.token_bank}),
+    .grow_token_word  ({g_engine[1].u_grow.token_word, g_engine[0].u_grow.token_word}),
+    .grow_token_enable({g_engine[1].u_grow.scan_credit, g_engine[0].u_grow.scan_credit}),
+    .grow_group_fire  ({g_engine[1].u_grow.dispatch_fire, g_engine[0].u_grow.dispatch_fire}),
+    .grow_group_lanes ({g_engine[1].u_grow.sorted.lanes, g_engine[0].u_grow.sorted.lanes}),
+    .grow_group_vertex({g_engine[1].u_grow.sorted.vertex, g_engine[0].u_grow.sorted.vertex}),
+    .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
+    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes})
 );

@@ -6,6 +6,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module cq_graph_check
   import cq_pkg::*;
+  import cq_grow_pkg::*;
 #(
     parameter cq_graph_e GRAPH = GRAPH_X,
     parameter int        PORTS = GROW_LANES + 1
@@ -173,6 +174,19 @@ module cq_graph_check
     return 1'b1;
   endfunction
 
+  // The support table reads all present edges of a vertex in one cycle
+  function automatic logic banks_distinct(input cq_edge_list_t edges);
+    logic [SUPPORT_BANKS-1:0] taken;
+    taken = '0;
+    for (int edge_index = 0; edge_index < LOCAL_EDGES; edge_index++) begin
+      if (edges[edge_index].present) begin
+        if (taken[support_bank(edges[edge_index].addr)]) return 1'b0;
+        taken[support_bank(edges[edge_index].addr)] = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // ===========================================================================
   // Alignment with the pipeline
   // ===========================================================================
@@ -252,6 +266,10 @@ module cq_graph_check
     neighbours_symmetric :
     assert property (rsp_valid[port] |-> edges_symmetric(vertex, rsp_edges[port]))
     else $error("port %0d vertex %p has a neighbour that does not see it back", port, vertex);
+
+    support_banks_distinct :
+    assert property (rsp_valid[port] |-> banks_distinct(rsp_edges[port]))
+    else $error("port %0d vertex %p has two edges on one support bank", port, vertex);
 
     neighbours_live :
     assert property (rsp_valid[port] |->

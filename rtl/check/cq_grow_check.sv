@@ -4,7 +4,10 @@
 
 module cq_grow_check
   import cq_pkg::*;
-(
+  import cq_grow_pkg::*;
+#(
+    parameter int EVENT_DEPTH = 512
+) (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] state,
@@ -17,42 +20,68 @@ module cq_grow_check
     input logic       defect_empty,
     input logic       done,
 
-    // root table port
-    input logic              decode_start,
-    input logic              init_done,
-    input logic              lane_valid,
-    input logic              lane_ready,
-    input cq_uf_req_t        lane_req,
-    input logic              rsp_valid,
-    input logic signed [2:0] active_delta,
-    input logic              request_pop_valid,
-    input logic        [3:0] request_count,
+    // root table ports
+    input logic                             decode_start,
+    input logic                             init_done,
+    input logic       [GROW_LANES-1:0]      lane_valid,
+    input logic       [GROW_LANES-1:0]      lane_ready,
+    input cq_uf_req_t [GROW_LANES-1:0]      lane_req,
+    input logic       [GROW_LANES-1:0]      rsp_valid,
+    input logic       [GROW_LANES-1:0][2:0] active_delta,
+    input logic       [GROW_LANES-1:0]      request_pop_valid,
+    input logic       [GROW_LANES-1:0][3:0] request_count,
 
     // support table lookups
-    input logic lookup_valid,
-    input logic token_valid,
+    input logic                               lookup_valid,
+    input logic                               lookup_ready,
+    input logic [LOCAL_EDGES-1:0]             lookup_present,
+    input logic [LOCAL_EDGES-1:0][EDGE_W-1:0] lookup_addr,
+    input logic                               lookup_rsp_valid,
+
+    // edge tokens and their results
+    input logic                              token_enable,
+    input logic             [GROW_LANES-1:0] token_valid,
+    input logic             [GROW_LANES-1:0] token_ready,
+    input logic             [GROW_LANES-1:0] token_read,
+    input logic             [GROW_LANES-1:0] token_last,
+    input cq_vertex_t       [GROW_LANES-1:0] token_vertex,
+    input cq_support_bank_t [GROW_LANES-1:0] token_bank,
+    input cq_support_word_t [GROW_LANES-1:0] token_word,
+    input logic             [GROW_LANES-1:0] result_valid,
+    input logic             [GROW_LANES-1:0] result_last,
+    input cq_vertex_t       [GROW_LANES-1:0] result_vertex,
+
+    // popped groups
+    input logic                        sorted_valid,
+    input logic       [GROW_LANES-1:0] sorted_lanes,
+    input cq_vertex_t [GROW_LANES-1:0] sorted_vertex,
+    input logic                        dispatch_fire,
 
     // queues
-    input logic                            boundary_push_valid,
-    input logic                            boundary_push_ready,
-    input logic                            boundary_pop_valid,
-    input logic                            boundary_pop_ready,
-    input logic [$clog2(VERTEX_MAX+1)-1:0] boundary_count,
-    input logic                            boundary_buffer_push,
-    input logic                            boundary_buffer_ready,
-    input logic                            event_push_valid,
-    input logic                            event_push_ready,
-    input logic                            event_pop_valid,
-    input logic                            event_pop_ready,
-    input logic                            event_buffer_push,
-    input logic                            event_buffer_ready,
-    input logic                            stage_push_valid,
-    input logic                            stage_push_ready,
-    input logic                            pend_push_valid,
-    input logic                            pend_push_ready,
-    input logic                            pend_pop_ready,
-    input logic                            pend_pop_valid,
-    input logic [                     3:0] ring_count,
+    input logic [           GROW_LANES-1:0]      boundary_push_valid,
+    input logic                                  boundary_push_ready,
+    input logic [           GROW_LANES-1:0]      boundary_pop_valid,
+    input logic [           GROW_LANES-1:0]      boundary_pop_ready,
+    input logic [ $clog2(VERTEX_MAX+1)-1:0]      boundary_count,
+    input logic [           GROW_LANES-1:0]      boundary_buffer_push,
+    input logic [           GROW_LANES-1:0]      boundary_buffer_ready,
+    input logic                                  event_push_valid,
+    input logic                                  event_push_ready,
+    input logic [           GROW_LANES-1:0]      event_pop_valid,
+    input logic [           GROW_LANES-1:0]      event_pop_ready,
+    input logic [           GROW_LANES-1:0]      event_buffer_push,
+    input logic [           GROW_LANES-1:0]      event_buffer_ready,
+    input logic [$clog2(EVENT_DEPTH+1)-1:0]      event_count,
+    input logic                                  overflow,
+    input logic [           GROW_LANES-1:0]      vertex_item_valid,
+    input logic [           GROW_LANES-1:0]      vertex_item_ready,
+    input logic [           GROW_LANES-1:0]      join_item_valid,
+    input logic [           GROW_LANES-1:0]      join_item_ready,
+    input logic [           GROW_LANES-1:0]      pend_push_valid,
+    input logic [           GROW_LANES-1:0]      pend_push_ready,
+    input logic [           GROW_LANES-1:0]      pend_pop_ready,
+    input logic [           GROW_LANES-1:0]      pend_pop_valid,
+    input logic [           GROW_LANES-1:0][3:0] ring_count,
 
     // growth state
     input logic [$clog2(VERTEX_MAX+1)-1:0] active_count,
@@ -63,10 +92,14 @@ module cq_grow_check
 
   // Encodings of cq_grow's phase register
   localparam logic [3:0] StateIdle = 4'd1;
+  localparam logic [3:0] StateLoad = 4'd3;
   localparam logic [3:0] StateCheck = 4'd4;
   localparam logic [3:0] StatePass = 4'd5;
+  localparam logic [3:0] StateUnion = 4'd6;
   localparam logic [3:0] StateScan = 4'd7;
   localparam int RingDepth = 8;
+  localparam int SupportLatency = 3;
+  localparam int StallLimit = 512;
 
   default clocking @(posedge clk);
   endclocking
@@ -87,62 +120,208 @@ module cq_grow_check
   ))
   else $error("defect beat changed while stalled");
 
-  lane_stable :
-  assert property (lane_valid && !lane_ready |=> lane_valid && $stable(lane_req))
-  else $error("root table request changed while stalled");
-
-  response_expected :
-  assert property (rsp_valid |-> request_pop_valid)
-  else $error("root table response without a request");
-
   lookup_when_idle :
-  assert property (lookup_valid |-> state == StateIdle && !token_valid)
-  else $error("edge lookup while growth runs");
+  assert property (lookup_ready |-> state == StateIdle && token_valid == '0)
+  else $error("edge lookups allowed while growth runs");
+
+  lookup_always_ready :
+  assert property (state == StateIdle |-> lookup_ready)
+  else $error("edge lookup refused while idle");
+
+  lookup_latency :
+  assert property (lookup_rsp_valid == $past(lookup_valid && lookup_ready, EDGE_LOOKUP_LATENCY))
+  else $error("edge lookup not answered exactly %0d cycles later", EDGE_LOOKUP_LATENCY);
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+    lane_stable :
+    assert property (lane_valid[lane] && !lane_ready[lane] |=> lane_valid[lane] && $stable(
+        lane_req[lane]
+    ))
+    else $error("lane %0d root table request changed while stalled", lane);
+
+    response_expected :
+    assert property (rsp_valid[lane] |-> request_pop_valid[lane])
+    else $error("lane %0d root table response without a request", lane);
+
+    // Loads ask for defects only, passes for finds only, and the union phase
+    // and the scan for unions and boundaries only
+    request_kind :
+    assert property (lane_valid[lane] |->
+        ((state == StateLoad || state == StateCheck) && lane_req[lane].op == UF_DEFECT)
+        || (state == StatePass && lane_req[lane].op == UF_FIND)
+        || ((state == StateUnion || state == StateScan)
+            && (lane_req[lane].op == UF_UNION || lane_req[lane].op == UF_BOUNDARY)))
+    else $error("lane %0d request %0d outside its phase", lane, lane_req[lane].op);
+
+    pend_no_overflow :
+    assert property (pend_push_valid[lane] |-> pend_push_ready[lane])
+    else $error("lane %0d graph response FIFO overflow", lane);
+
+    pend_no_underflow :
+    assert property (pend_pop_ready[lane] |-> pend_pop_valid[lane])
+    else $error("lane %0d graph response FIFO underflow", lane);
+
+    ring_in_range :
+    assert property (int'(ring_count[lane]) <= RingDepth)
+    else $error("lane %0d vertex ring overflow", lane);
+
+    vertex_result_room :
+    assert property (vertex_item_valid[lane] |-> vertex_item_ready[lane])
+    else $error("lane %0d vertex result lost", lane);
+
+    join_result_room :
+    assert property (join_item_valid[lane] |-> join_item_ready[lane])
+    else $error("lane %0d joined member lost", lane);
+
+    boundary_buffer_room :
+    assert property (boundary_buffer_push[lane] |-> boundary_buffer_ready[lane])
+    else $error("boundary FIFO part %0d prefetch overflow", lane);
+
+    event_buffer_room :
+    assert property (event_buffer_push[lane] |-> event_buffer_ready[lane])
+    else $error("event queue part %0d prefetch overflow", lane);
+
+    // A held token is the same edge in the next cycle
+    token_held :
+    assert property (token_valid[lane] && !token_ready[lane] |=> token_valid[lane] && $stable(
+        token_bank[lane]
+    ) && $stable(
+        token_word[lane]
+    ) && $stable(
+        token_vertex[lane]
+    ))
+    else $error("lane %0d token changed while held", lane);
+
+    // Every granted token comes back, in order, after the fixed latency
+    token_returns :
+    assert property (result_valid[lane] == $past(
+        token_valid[lane] && token_ready[lane], SupportLatency
+    ))
+    else $error("lane %0d token lost or invented in the support table", lane);
+
+    token_vertex_returns :
+    assert property (result_valid[lane] |-> result_vertex[lane] == $past(
+        token_vertex[lane], SupportLatency
+    ) && result_last[lane] == $past(
+        token_last[lane], SupportLatency
+    ))
+    else $error("lane %0d support result out of order", lane);
+  end
 
   // ===========================================================================
-  // Queues
+  // Support table bank rules
   // ===========================================================================
 
-  boundary_no_overflow :
-  assert property (boundary_push_valid |-> boundary_push_ready)
-  else $error("boundary FIFO overflow");
+  logic [GROW_LANES-1:0] conflict;
+  logic [GROW_LANES-1:0] both_ends;
+  logic                  lookup_banks_distinct;
+
+  always_comb begin
+    conflict  = '0;
+    both_ends = '0;
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      for (int lower = 0; lower < lane; lower++) begin
+        if (token_valid[lower] && token_read[lower] && token_valid[lane] && token_read[lane]
+            && token_bank[lower] == token_bank[lane]) begin
+          conflict[lane] = 1'b1;
+          if (token_word[lower] == token_word[lane]) both_ends[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SUPPORT_BANKS-1:0] taken;
+    taken = '0;
+    lookup_banks_distinct = 1'b1;
+    for (int slot = 0; slot < LOCAL_EDGES; slot++) begin
+      if (lookup_present[slot]) begin
+        if (taken[support_bank(lookup_addr[slot])]) lookup_banks_distinct = 1'b0;
+        taken[support_bank(lookup_addr[slot])] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_bank_rule
+    // Rule 1: of the reads that meet on one bank, only the lowest lane goes
+    bank_lowest_lane_first :
+    assert property (token_valid[lane] && token_read[lane] && token_enable
+        |-> token_ready[lane] == !conflict[lane])
+    else $error("lane %0d bank grant breaks the lowest-lane rule", lane);
+
+    // Rule 2: the two ends of one edge are two half-steps in consecutive
+    // grants, the lower lane first, never one merged update
+    edge_ends_serialized :
+    assert property (both_ends[lane] |-> !token_ready[lane])
+    else $error("lane %0d grew an edge in the same cycle as a lower lane", lane);
+
+    // Rule 3: a token without a read holds no bank and is never delayed
+    no_read_never_held :
+    assert property (token_valid[lane] && !token_read[lane] && token_enable |-> token_ready[lane])
+    else $error("lane %0d token without a read was held", lane);
+  end
+
+  lookup_banks_apart :
+  assert property (lookup_valid && lookup_ready |-> lookup_banks_distinct)
+  else $error("two lookup slots on one support bank");
+
+  // ===========================================================================
+  // Popped groups
+  // ===========================================================================
+
+  group_is_prefix :
+  assert property (sorted_valid |-> sorted_lanes != '0 && ((sorted_lanes + 1'b1) & sorted_lanes) == '0)
+  else $error("popped group does not fill lanes from lane 0");
+
+  for (genvar lane = 1; lane < GROW_LANES; lane++) begin : g_order
+    group_ascending :
+    assert property (sorted_valid && sorted_lanes[lane]
+        |-> sorted_vertex[lane-1].addr < sorted_vertex[lane].addr)
+    else $error("lane %0d vertex not above lane %0d in its group", lane, lane - 1);
+  end
+
+  boundary_pop_prefix :
+  assert property (((boundary_pop_ready + 1'b1) & boundary_pop_ready) == '0)
+  else $error("boundary FIFO popped out of order");
 
   boundary_no_underflow :
-  assert property (boundary_pop_ready |-> boundary_pop_valid)
+  assert property ((boundary_pop_ready & ~boundary_pop_valid) == '0)
   else $error("boundary FIFO underflow");
 
-  boundary_buffer_room :
-  assert property (boundary_buffer_push |-> boundary_buffer_ready)
-  else $error("boundary FIFO prefetch overflow");
+  // Each vertex is in the FIFO at most once, so a push always has room
+  boundary_no_overflow :
+  assert property (boundary_push_valid != '0 |-> boundary_push_ready)
+  else $error("boundary FIFO overflow");
 
-  event_buffer_room :
-  assert property (event_buffer_push |-> event_buffer_ready)
-  else $error("event queue prefetch overflow");
+  // ===========================================================================
+  // Fusion store
+  // ===========================================================================
+
+  event_pop_prefix :
+  assert property (((event_pop_ready + 1'b1) & event_pop_ready) == '0)
+  else $error("event queue popped out of order");
 
   event_no_underflow :
-  assert property (event_pop_ready |-> event_pop_valid)
+  assert property ((event_pop_ready & ~event_pop_valid) == '0)
   else $error("event queue underflow");
 
-  // A full event queue may drop events in a pass, never in the recovery scan
-  event_kept_in_scan :
-  assert property (state == StateScan && event_push_valid |-> event_push_ready)
-  else $error("recovery event dropped");
+  event_in_range :
+  assert property (int'(event_count) <= EVENT_DEPTH)
+  else $error("event queue count above its depth");
 
-  stage_no_overflow :
-  assert property (stage_push_valid |-> stage_push_ready)
-  else $error("joined-member FIFO overflow");
+  // A full store may drop events in a pass, never in the recovery scan, and
+  // every drop is flagged for the scan
+  event_drop_in_pass :
+  assert property (event_push_valid && !event_push_ready |-> state == StatePass)
+  else $error("events dropped outside a pass");
 
-  pend_no_overflow :
-  assert property (pend_push_valid |-> pend_push_ready)
-  else $error("graph response FIFO overflow");
+  event_drop_flagged :
+  assert property (event_push_valid && !event_push_ready |=> overflow)
+  else $error("events dropped without setting the overflow flag");
 
-  pend_no_underflow :
-  assert property (pend_pop_ready |-> pend_pop_valid)
-  else $error("graph response FIFO underflow");
-
-  ring_in_range :
-  assert property (int'(ring_count) <= RingDepth)
-  else $error("vertex ring overflow");
+  overflow_scanned :
+  assert property (state == StateUnion && overflow |=> state == StateUnion || state == StateScan)
+  else $error("overflow left without a recovery scan");
 
   // ===========================================================================
   // Decode invariants
@@ -161,7 +340,8 @@ module cq_grow_check
   end
 
   start_when_quiet :
-  assert property (decode_start |-> init_done && !lane_valid && request_count == '0 && !decode_open)
+  assert property (decode_start |-> init_done && lane_valid == '0 && request_count == '0
+      && !decode_open)
   else $error("decode_start with a request in flight");
 
   done_once :
@@ -171,10 +351,6 @@ module cq_grow_check
   done_pulse :
   assert property (done |=> !done)
   else $error("done longer than one cycle");
-
-  active_no_underflow :
-  assert property (rsp_valid && active_delta < 0 |-> int'(active_count) + int'(active_delta) >= 0)
-  else $error("active-cluster count below zero");
 
   step_no_overflow :
   assert property (pass_begin |-> step != '1)
@@ -187,54 +363,181 @@ module cq_grow_check
   else $error("active clusters left with an empty boundary FIFO");
 
   pass_pops_fifo :
-  assert property (state == StatePass |-> !event_pop_ready)
+  assert property (state == StatePass |-> event_pop_ready == '0)
   else $error("events applied inside a pass");
+
+  // ===========================================================================
+  // Progress
+  // ===========================================================================
+
+  // Some part of a running decode moves at least once per StallLimit cycles
+  logic [$clog2(StallLimit+1)-1:0] stall_cycles;
+  logic                            moved;
+
+  assign moved = (lane_valid & lane_ready) != '0 || rsp_valid != '0
+      || (token_valid & token_ready) != '0 || result_valid != '0 || dispatch_fire
+      || boundary_pop_ready != '0 || event_pop_ready != '0 || boundary_push_valid != '0
+      || pend_push_valid != '0 || (defect_valid && defect_ready) || pass_begin || done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !decode_open || moved) stall_cycles <= '0;
+    else if (stall_cycles != '1) stall_cycles <= stall_cycles + 1'b1;
+  end
+
+  decode_moves :
+  assert property (int'(stall_cycles) < StallLimit)
+  else $error("growth made no progress for %0d cycles", StallLimit);
+
+  // Each lane delta is small, and the sum over the lanes keeps the count
+  // from running below zero
+  logic signed [$clog2(VERTEX_MAX+1)+1:0] delta_total;
+
+  always_comb begin
+    delta_total = '0;
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      if (rsp_valid[lane])
+        delta_total = delta_total + ($clog2(VERTEX_MAX + 1) + 2)'($signed(active_delta[lane]));
+    end
+  end
+
+  active_no_underflow :
+  assert property (int'(active_count) + int'(delta_total) >= 0)
+  else $error("active-cluster count below zero");
 
 endmodule
 
-bind cq_grow cq_grow_check u_grow_check (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .state                (state),
-    .defect_valid         (defect_if.valid),
-    .defect_ready         (defect_if.ready),
-    .defect_vertex        (defect_if.vertex),
-    .defect_last          (defect_if.last),
-    .defect_empty         (defect_if.empty),
-    .done                 (defect_if.done),
-    .decode_start         (uf_if.decode_start),
-    .init_done            (uf_if.init_done),
-    .lane_valid           (uf_if.lane_valid[0]),
-    .lane_ready           (uf_if.lane_ready[0]),
-    .lane_req             (uf_if.lane_req[0]),
-    .rsp_valid            (uf_if.lane_rsp_valid[0]),
-    .active_delta         (uf_if.lane_rsp[0].active_delta),
-    .request_pop_valid    (g_lane[0].u_lane.request_pop_valid),
-    .request_count        (g_lane[0].u_lane.request_count),
-    .lookup_valid         (edge_if.req_valid),
-    .token_valid          (token_valid),
-    .boundary_push_valid  (boundary_push_valid),
-    .boundary_push_ready  (boundary_push_ready),
-    .boundary_pop_valid   (boundary_pop_valid),
-    .boundary_pop_ready   (boundary_pop_ready),
-    .boundary_count       (boundary_count),
-    .boundary_buffer_push (u_boundary.read_stage2_q),
-    .boundary_buffer_ready(u_boundary.buffer_push_ready),
-    .event_push_valid     (event_push_valid),
-    .event_push_ready     (event_push_ready),
-    .event_pop_valid      (event_pop_valid),
-    .event_pop_ready      (event_pop_ready),
-    .event_buffer_push    (u_event.read_stage2_q),
-    .event_buffer_ready   (u_event.buffer_push_ready),
-    .stage_push_valid     (stage_push_valid),
-    .stage_push_ready     (stage_push_ready),
-    .pend_push_valid      (g_lane[0].u_lane.graph_rsp_valid),
-    .pend_push_ready      (g_lane[0].u_lane.pend_push_ready),
-    .pend_pop_ready       (g_lane[0].u_lane.pend_pop_ready),
-    .pend_pop_valid       (g_lane[0].u_lane.pend_pop_valid),
-    .ring_count           (g_lane[0].u_lane.ring_count),
-    .active_count         (active_count),
-    .step                 (step),
-    .pass_begin           (pass_begin),
-    .requests_done        (requests_done)
+bind cq_grow cq_grow_check #(
+    .EVENT_DEPTH(EVENT_DEPTH)
+) u_grow_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .defect_valid(defect_if.valid),
+    .defect_ready(defect_if.ready),
+    .defect_vertex(defect_if.vertex),
+    .defect_last(defect_if.last),
+    .defect_empty(defect_if.empty),
+    .done(defect_if.done),
+    .decode_start(uf_if.decode_start),
+    .init_done(uf_if.init_done),
+    .lane_valid(uf_if.lane_valid),
+    .lane_ready(uf_if.lane_ready),
+    .lane_req(uf_if.lane_req),
+    .rsp_valid(uf_if.lane_rsp_valid),
+    .active_delta({
+      uf_if.lane_rsp[3].active_delta,
+      uf_if.lane_rsp[2].active_delta,
+      uf_if.lane_rsp[1].active_delta,
+      uf_if.lane_rsp[0].active_delta
+    }),
+    .request_pop_valid({
+      g_lane[3].u_lane.request_pop_valid,
+      g_lane[2].u_lane.request_pop_valid,
+      g_lane[1].u_lane.request_pop_valid,
+      g_lane[0].u_lane.request_pop_valid
+    }),
+    .request_count({
+      g_lane[3].u_lane.request_count,
+      g_lane[2].u_lane.request_count,
+      g_lane[1].u_lane.request_count,
+      g_lane[0].u_lane.request_count
+    }),
+    .lookup_valid(edge_if.req_valid),
+    .lookup_ready(edge_if.req_ready),
+    .lookup_present(edge_if.req_present),
+    .lookup_addr(edge_if.req_addr),
+    .lookup_rsp_valid(edge_if.rsp_valid),
+    .token_enable(scan_credit),
+    .token_valid(token_valid),
+    .token_ready(token_ready),
+    .token_read(token_read),
+    .token_last(token_last),
+    .token_vertex(token_vertex),
+    .token_bank(token_bank),
+    .token_word(token_word),
+    .result_valid(result_valid),
+    .result_last(result_last),
+    .result_vertex(result_vertex),
+    .sorted_valid(sorted.valid),
+    .sorted_lanes(sorted.lanes),
+    .sorted_vertex(sorted.vertex),
+    .dispatch_fire(dispatch_fire),
+    .boundary_push_valid(boundary_push_valid),
+    .boundary_push_ready(boundary_push_ready),
+    .boundary_pop_valid(boundary_pop_valid),
+    .boundary_pop_ready(boundary_pop_ready),
+    .boundary_count(boundary_count),
+    .boundary_buffer_push({
+      u_boundary.g_part[3].u_part.read_stage2_q,
+      u_boundary.g_part[2].u_part.read_stage2_q,
+      u_boundary.g_part[1].u_part.read_stage2_q,
+      u_boundary.g_part[0].u_part.read_stage2_q
+    }),
+    .boundary_buffer_ready({
+      u_boundary.g_part[3].u_part.buffer_push_ready,
+      u_boundary.g_part[2].u_part.buffer_push_ready,
+      u_boundary.g_part[1].u_part.buffer_push_ready,
+      u_boundary.g_part[0].u_part.buffer_push_ready
+    }),
+    .event_push_valid(event_push_valid),
+    .event_push_ready(event_push_ready),
+    .event_pop_valid(event_pop_valid),
+    .event_pop_ready(event_pop_ready),
+    .event_buffer_push({
+      u_event.g_part[3].u_part.read_stage2_q,
+      u_event.g_part[2].u_part.read_stage2_q,
+      u_event.g_part[1].u_part.read_stage2_q,
+      u_event.g_part[0].u_part.read_stage2_q
+    }),
+    .event_buffer_ready({
+      u_event.g_part[3].u_part.buffer_push_ready,
+      u_event.g_part[2].u_part.buffer_push_ready,
+      u_event.g_part[1].u_part.buffer_push_ready,
+      u_event.g_part[0].u_part.buffer_push_ready
+    }),
+    .event_count(event_count),
+    .overflow(overflow),
+    .vertex_item_valid(result_valid & result_last),
+    .vertex_item_ready({
+      u_vertex_collect.g_lane[3].u_result.push_ready,
+      u_vertex_collect.g_lane[2].u_result.push_ready,
+      u_vertex_collect.g_lane[1].u_result.push_ready,
+      u_vertex_collect.g_lane[0].u_result.push_ready
+    }),
+    .join_item_valid(lane_link_done),
+    .join_item_ready({
+      u_join_collect.g_lane[3].u_result.push_ready,
+      u_join_collect.g_lane[2].u_result.push_ready,
+      u_join_collect.g_lane[1].u_result.push_ready,
+      u_join_collect.g_lane[0].u_result.push_ready
+    }),
+    .pend_push_valid(graph_if.lane_rsp_valid),
+    .pend_push_ready({
+      g_lane[3].u_lane.pend_push_ready,
+      g_lane[2].u_lane.pend_push_ready,
+      g_lane[1].u_lane.pend_push_ready,
+      g_lane[0].u_lane.pend_push_ready
+    }),
+    .pend_pop_ready({
+      g_lane[3].u_lane.pend_pop_ready,
+      g_lane[2].u_lane.pend_pop_ready,
+      g_lane[1].u_lane.pend_pop_ready,
+      g_lane[0].u_lane.pend_pop_ready
+    }),
+    .pend_pop_valid({
+      g_lane[3].u_lane.pend_pop_valid,
+      g_lane[2].u_lane.pend_pop_valid,
+      g_lane[1].u_lane.pend_pop_valid,
+      g_lane[0].u_lane.pend_pop_valid
+    }),
+    .ring_count({
+      g_lane[3].u_lane.ring_count,
+      g_lane[2].u_lane.ring_count,
+      g_lane[1].u_lane.ring_count,
+      g_lane[0].u_lane.ring_count
+    }),
+    .active_count(active_count),
+    .step(step),
+    .pass_begin(pass_begin),
+    .requests_done(requests_done)
 );

@@ -7,6 +7,7 @@
 /* verilator lint_off UNUSEDPARAM */
 module cq_grow
   import cq_pkg::*;
+  import cq_grow_pkg::*;
 #(
     parameter cq_graph_e GRAPH       = GRAPH_X,
     parameter int        EVENT_DEPTH = 512
@@ -20,24 +21,34 @@ module cq_grow
 );
   /* verilator lint_on UNUSEDPARAM */
 
-  if (GROW_LANES != 1) begin : g_lane_guard
-    $error("cq_grow pops one vertex per cycle and supports GROW_LANES = 1 only");
+  if (GROW_LANES != 4) begin : g_lane_guard
+    $error("cq_grow sorts popped groups for GROW_LANES = 4 only");
   end
 
-  if (EVENT_DEPTH < 8) begin : g_event_guard
-    $error("EVENT_DEPTH must be at least 8");
+  if (EVENT_DEPTH < 16 * GROW_LANES || EVENT_DEPTH % GROW_LANES != 0) begin : g_event_guard
+    $error("EVENT_DEPTH must be a multiple of GROW_LANES and at least 16 per lane");
+  end
+
+  if (SPATIAL_STRIDE == 0 || TIME_STRIDE == 0) begin : g_stride_guard
+    $error("no support bank stride separates the edges of every vertex");
   end
 
   // ===========================================================================
   // Local types and sizes
   // ===========================================================================
 
-  localparam int StageDepth = 4;
-  localparam int StageCountWidth = $clog2(StageDepth + 1);
+  localparam int LaneWidth = $clog2(GROW_LANES);
+  localparam int TallyWidth = $clog2(GROW_LANES + 1);
+  localparam int CollectDepth = 8;
   localparam int BoundaryCountWidth = $clog2(VERTEX_MAX + 1);
   localparam int EventCountWidth = $clog2(EVENT_DEPTH + 1);
-  localparam int ScanReserve = 5;
 
+  // Covers the tokens of four cycles from every lane, all of which may still
+  // push an event after the credit was given
+  localparam int ScanReserve = 5 * GROW_LANES;
+
+  typedef logic [LaneWidth-1:0] lane_t;
+  typedef logic [TallyWidth-1:0] tally_t;
   typedef logic [BoundaryCountWidth-1:0] vertex_count_t;
 
   typedef struct packed {
@@ -46,6 +57,18 @@ module cq_grow
     cq_vertex_t     b;
     cq_local_edge_e index;
   } event_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic [GROW_LANES-1:0]       lanes;
+    cq_vertex_t [GROW_LANES-1:0] vertex;
+  } vertex_group_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [GROW_LANES-1:0]   lanes;
+    event_t [GROW_LANES-1:0] events;
+  } event_group_t;
 
   typedef enum logic [3:0] {
     ST_SWEEP = 4'd0,
@@ -59,163 +82,253 @@ module cq_grow
     ST_DONE  = 4'd8
   } state_e;
 
-  state_e                               state;
-  cq_geometry_t                         geometry_q;
-  logic                                 decode_start_q;
-  logic                                 done_q;
-  logic           [         STEP_W-1:0] step;
-  vertex_count_t                        active_count;
-  vertex_count_t                        pass_remaining;
-  vertex_count_t                        survivors;
-  vertex_count_t                        scan_remaining;
-  logic                                 overflow;
+  function automatic tally_t tally(input logic [GROW_LANES-1:0] bits);
+    tally_t sum;
+    sum = '0;
+    for (int lane = 0; lane < GROW_LANES; lane++) sum = sum + tally_t'(bits[lane]);
+    return sum;
+  endfunction
 
-  // ===========================================================================
-  // Shared wires
-  // ===========================================================================
-
-  logic                                 sweep_done;
-  logic                                 lap_ok;
-  logic                                 scrub_enable;
-  logic                                 scrub_idle;
-  logic                                 decode_begin;
-  logic                                 support_busy;
-
-  logic                                 token_valid;
-  logic                                 token_read;
-  logic                                 token_last;
-  logic                                 token_keep;
-  cq_vertex_t                           token_vertex;
-  cq_local_edge_e                       token_index;
-  logic                                 token_boundary;
-  logic                                 token_dead;
-  logic           [       WEIGHT_W-1:0] token_weight;
-  logic           [         EDGE_W-1:0] token_addr;
-  cq_vertex_t                           token_neighbor;
-
-  logic                                 result_valid;
-  logic                                 result_last;
-  logic                                 result_keep;
-  cq_vertex_t                           result_vertex;
-  logic                                 result_event;
-  logic                                 result_boundary;
-  cq_vertex_t                           result_neighbor;
-  cq_local_edge_e                       result_index;
-
-  logic                                 boundary_push_valid;
-  logic                                 boundary_push_ready;
-  cq_vertex_t                           boundary_push_data;
-  logic                                 boundary_pop_valid;
-  logic                                 boundary_pop_ready;
-  cq_vertex_t                           boundary_pop_data;
-  vertex_count_t                        boundary_count;
-
-  logic                                 event_push_valid;
-  logic                                 event_push_ready;
-  event_t                               event_push_data;
-  logic                                 event_pop_valid;
-  logic                                 event_pop_ready;
-  event_t                               event_pop_data;
-  logic           [EventCountWidth-1:0] event_count;
-
-  logic                                 stage_push_valid;
-  cq_vertex_t                           stage_push_data;
-  logic                                 stage_pop_valid;
-  logic                                 stage_pop_ready;
-  cq_vertex_t                           stage_pop_data;
-  logic           [StageCountWidth-1:0] stage_count;
-
-  // Credits keep the joined-member FIFO from overflowing, so its push_ready
-  // is only watched by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 stage_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  state_e                     state;
+  cq_geometry_t               geometry_q;
+  logic                       decode_start_q;
+  logic                       done_q;
+  logic          [STEP_W-1:0] step;
+  vertex_count_t              active_count;
+  vertex_count_t              pass_remaining;
+  vertex_count_t              survivors;
+  vertex_count_t              scan_remaining;
+  logic                       overflow;
+  lane_t                      load_lane;
 
   assign uf_if.decode_start = decode_start_q;
   assign graph_if.geometry  = geometry_q;
 
   // ===========================================================================
+  // Shared wires
+  // ===========================================================================
+
+  logic                                                 sweep_done;
+  logic                                                 lap_ok;
+  logic                                                 scrub_enable;
+  logic                                                 scrub_idle;
+  logic                                                 decode_begin;
+  logic                                                 support_busy;
+  logic                                                 scan_credit;
+
+  logic             [     GROW_LANES-1:0]               lane_load_valid;
+  logic             [     GROW_LANES-1:0]               lane_load_ready;
+  logic             [     GROW_LANES-1:0]               lane_pop_valid;
+  logic             [     GROW_LANES-1:0]               lane_pop_ready;
+  logic             [     GROW_LANES-1:0]               lane_link_valid;
+  logic             [     GROW_LANES-1:0]               lane_link_ready;
+  logic             [     GROW_LANES-1:0]               lane_link_done;
+  logic             [     GROW_LANES-1:0]               lane_delta_valid;
+  logic             [     GROW_LANES-1:0][         2:0] lane_delta;
+  logic             [     GROW_LANES-1:0]               lane_joined_valid;
+  cq_vertex_t       [     GROW_LANES-1:0]               lane_joined_vertex;
+  logic             [     GROW_LANES-1:0]               lane_front_idle;
+  logic             [     GROW_LANES-1:0]               lane_requests_idle;
+  logic             [     GROW_LANES-1:0]               lane_request_held;
+
+  logic             [     GROW_LANES-1:0]               token_valid;
+  logic             [     GROW_LANES-1:0]               token_ready;
+  logic             [     GROW_LANES-1:0]               token_read;
+  logic             [     GROW_LANES-1:0]               token_last;
+  logic             [     GROW_LANES-1:0]               token_keep;
+  cq_vertex_t       [     GROW_LANES-1:0]               token_vertex;
+  cq_local_edge_e   [     GROW_LANES-1:0]               token_index;
+  logic             [     GROW_LANES-1:0]               token_boundary;
+  logic             [     GROW_LANES-1:0]               token_dead;
+  logic             [     GROW_LANES-1:0][WEIGHT_W-1:0] token_weight;
+  cq_support_bank_t [     GROW_LANES-1:0]               token_bank;
+  cq_support_word_t [     GROW_LANES-1:0]               token_word;
+  cq_vertex_t       [     GROW_LANES-1:0]               token_neighbor;
+
+  logic             [     GROW_LANES-1:0]               result_valid;
+  logic             [     GROW_LANES-1:0]               result_last;
+  logic             [     GROW_LANES-1:0]               result_keep;
+  cq_vertex_t       [     GROW_LANES-1:0]               result_vertex;
+  logic             [     GROW_LANES-1:0]               result_event;
+  logic             [     GROW_LANES-1:0]               result_boundary;
+  cq_vertex_t       [     GROW_LANES-1:0]               result_neighbor;
+  cq_local_edge_e   [     GROW_LANES-1:0]               result_index;
+
+  logic             [     GROW_LANES-1:0]               boundary_push_valid;
+  logic                                                 boundary_push_ready;
+  cq_vertex_t       [     GROW_LANES-1:0]               boundary_push_data;
+  logic             [     GROW_LANES-1:0]               boundary_pop_valid;
+  logic             [     GROW_LANES-1:0]               boundary_pop_ready;
+  cq_vertex_t       [     GROW_LANES-1:0]               boundary_pop_data;
+  vertex_count_t                                        boundary_count;
+
+  logic             [     GROW_LANES-1:0]               event_push_lanes;
+  logic                                                 event_push_valid;
+  logic                                                 event_push_ready;
+  event_t           [     GROW_LANES-1:0]               event_push_data;
+  logic             [     GROW_LANES-1:0]               event_pop_valid;
+  logic             [     GROW_LANES-1:0]               event_pop_ready;
+  event_t           [     GROW_LANES-1:0]               event_pop_data;
+  logic             [EventCountWidth-1:0]               event_count;
+
+  // ===========================================================================
+  // Defect load
+  // ===========================================================================
+
+  // Defects are dealt to the lanes in turn and enter the boundary FIFO in
+  // stream order
+  logic                                                 load_room;
+  logic                                                 load_push;
+
+  assign load_room = (boundary_count != vertex_count_t'(VERTEX_MAX));
+  assign load_push = (state == ST_LOAD) && defect_if.valid && !defect_if.empty
+      && lane_load_ready[load_lane] && load_room;
+  assign defect_if.ready = (state == ST_LOAD)
+      && (defect_if.empty || (lane_load_ready[load_lane] && load_room));
+
+  always_comb begin
+    lane_load_valid = '0;
+    lane_load_valid[load_lane] = load_push;
+  end
+
+  // ===========================================================================
+  // Vertex dispatch
+  // ===========================================================================
+
+  // Popped vertices wait one cycle as they came and one cycle sorted, so the
+  // sort network has a stage of its own
+  vertex_group_t                  popped;
+  vertex_group_t                  sorted;
+  cq_vertex_t    [GROW_LANES-1:0] sort_vertex;
+  vertex_count_t                  take_limit;
+  logic          [GROW_LANES-1:0] vertex_room;
+  logic                           dispatch_ok;
+  logic                           dispatch_fire;
+  logic                           sorted_free;
+  logic                           popped_move;
+  logic                           popped_free;
+  tally_t                         pop_tally;
+
+  assign take_limit = (state == ST_PASS) ? pass_remaining
+      : ((state == ST_SCAN) ? scan_remaining : '0);
+
+  assign dispatch_ok = ((lane_pop_ready & vertex_room & sorted.lanes) == sorted.lanes);
+  assign dispatch_fire = sorted.valid && dispatch_ok;
+  assign sorted_free = !sorted.valid || dispatch_fire;
+  assign popped_move = popped.valid && sorted_free;
+  assign popped_free = !popped.valid || popped_move;
+
+  always_comb begin
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      boundary_pop_ready[lane] = popped_free && boundary_pop_valid[lane]
+          && (take_limit > vertex_count_t'(lane));
+    end
+  end
+
+  assign pop_tally = tally(boundary_pop_ready);
+
+  // Optimal network for four keys, an empty slot sorting last
+  always_comb begin
+    logic       [GROW_LANES-1:0][VERTEX_W:0] key;
+    cq_vertex_t [GROW_LANES-1:0]             item;
+    int                                      pairs[5][2];
+
+    pairs = '{'{0, 1}, '{2, 3}, '{0, 2}, '{1, 3}, '{1, 2}};
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      key[lane]  = {!popped.lanes[lane], popped.vertex[lane].addr};
+      item[lane] = popped.vertex[lane];
+    end
+    for (int pair = 0; pair < 5; pair++) begin
+      int low;
+      int high;
+      low  = pairs[pair][0];
+      high = pairs[pair][1];
+      if (key[low] > key[high]) begin
+        {key[low], key[high]}   = {key[high], key[low]};
+        {item[low], item[high]} = {item[high], item[low]};
+      end
+    end
+    sort_vertex = item;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_begin) begin
+      popped.valid <= 1'b0;
+      sorted.valid <= 1'b0;
+    end else begin
+      if (popped_free) popped.valid <= (pop_tally != '0);
+      if (sorted_free) sorted.valid <= popped_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (popped_free) begin
+      popped.lanes  <= boundary_pop_ready;
+      popped.vertex <= boundary_pop_data;
+    end
+    if (sorted_free) begin
+      sorted.lanes  <= popped.lanes;
+      sorted.vertex <= sort_vertex;
+    end
+  end
+
+  assign lane_pop_valid = dispatch_fire ? sorted.lanes : '0;
+
+  // ===========================================================================
+  // Event dispatch
+  // ===========================================================================
+
+  event_group_t                  linking;
+  logic         [GROW_LANES-1:0] join_room;
+  logic                          link_phase;
+  logic                          link_fire;
+  logic                          linking_free;
+
+  assign link_phase = (state == ST_UNION) || (state == ST_SCAN);
+  assign link_fire = linking.valid
+      && ((lane_link_ready & join_room & linking.lanes) == linking.lanes);
+  assign linking_free = !linking.valid || link_fire;
+  assign event_pop_ready = (link_phase && linking_free) ? event_pop_valid : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      linking.valid <= 1'b0;
+    end else if (linking_free) begin
+      linking.valid <= (event_pop_ready != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (linking_free) begin
+      linking.lanes  <= event_pop_ready;
+      linking.events <= event_pop_data;
+    end
+  end
+
+  assign lane_link_valid = link_fire ? linking.lanes : '0;
+
+  // ===========================================================================
   // Lanes
   // ===========================================================================
 
-  logic                                          load_valid;
-  logic                                          load_take;
-  logic                                          pop_offer;
-  logic                                          link_offer;
-  logic                                          link_credit;
-  logic                                          scan_credit;
-  logic                                          find_pop;
-  logic                                          scan_pop;
-
-  logic           [GROW_LANES-1:0]               lane_load_ready;
-  logic           [GROW_LANES-1:0]               lane_pop_ready;
-  logic           [GROW_LANES-1:0]               lane_link_ready;
-  logic           [GROW_LANES-1:0][         3:0] lane_links;
-  logic           [GROW_LANES-1:0]               lane_delta_valid;
-  logic           [GROW_LANES-1:0][         2:0] lane_delta;
-  logic           [GROW_LANES-1:0]               lane_joined_valid;
-  cq_vertex_t     [GROW_LANES-1:0]               lane_joined_vertex;
-  logic           [GROW_LANES-1:0]               lane_token_valid;
-  logic           [GROW_LANES-1:0]               lane_token_read;
-  logic           [GROW_LANES-1:0]               lane_token_last;
-  logic           [GROW_LANES-1:0]               lane_token_keep;
-  cq_vertex_t     [GROW_LANES-1:0]               lane_token_vertex;
-  cq_local_edge_e [GROW_LANES-1:0]               lane_token_index;
-  logic           [GROW_LANES-1:0]               lane_token_boundary;
-  logic           [GROW_LANES-1:0]               lane_token_dead;
-  logic           [GROW_LANES-1:0][WEIGHT_W-1:0] lane_token_weight;
-  logic           [GROW_LANES-1:0][  EDGE_W-1:0] lane_token_addr;
-  cq_vertex_t     [GROW_LANES-1:0]               lane_token_neighbor;
-  logic           [GROW_LANES-1:0]               lane_front_idle;
-  logic           [GROW_LANES-1:0]               lane_requests_idle;
-  logic           [GROW_LANES-1:0]               lane_request_held;
-
-  // The boundary FIFO pops one vertex per cycle, which goes to lane 0, and
-  // the defects and the union phase use lane 0 as well.
-  assign load_valid = (state == ST_LOAD) && defect_if.valid && !defect_if.empty
-      && boundary_push_ready;
-  assign defect_if.ready = (state == ST_LOAD)
-      && (defect_if.empty || (lane_load_ready[0] && boundary_push_ready));
-  assign load_take = defect_if.valid && defect_if.ready;
-
-  assign pop_offer = boundary_pop_valid
-      && (((state == ST_PASS) && (pass_remaining != '0))
-          || ((state == ST_SCAN) && (scan_remaining != '0)));
-  assign boundary_pop_ready = pop_offer && lane_pop_ready[0];
-  assign find_pop = boundary_pop_ready && (state == ST_PASS);
-  assign scan_pop = boundary_pop_ready && (state == ST_SCAN);
-
-  // Joined members wait in the staging FIFO, which a response cannot stall
-  assign link_credit = ((StageCountWidth + 1)'(lane_links[0]) + (StageCountWidth + 1)'(stage_count)
-      < (StageCountWidth + 1)'(StageDepth));
-  assign link_offer = ((state == ST_UNION) || (state == ST_SCAN)) && event_pop_valid && link_credit;
-  assign event_pop_ready = link_offer && lane_link_ready[0];
-
-  // Recovery events cannot be dropped, so the scan waits for queue room
-  assign scan_credit = (state != ST_SCAN)
-      || ((EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(ScanReserve)
-          <= (EventCountWidth + 1)'(EVENT_DEPTH));
-
   for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
-    localparam bit First = (lane == 0);
-
     cq_grow_lane u_lane (
         .clk            (clk),
         .rst_n          (rst_n),
         .scan           (state == ST_SCAN),
-        .load_valid     (First && load_valid),
+        .load_valid     (lane_load_valid[lane]),
         .load_vertex    (defect_if.vertex),
         .load_ready     (lane_load_ready[lane]),
-        .pop_valid      (First && pop_offer),
-        .pop_vertex     (boundary_pop_data),
+        .pop_valid      (lane_pop_valid[lane]),
+        .pop_vertex     (sorted.vertex[lane]),
         .pop_ready      (lane_pop_ready[lane]),
-        .link_valid     (First && link_offer),
-        .link_boundary  (event_pop_data.boundary),
-        .link_a         (event_pop_data.a),
-        .link_b         (event_pop_data.b),
-        .link_index     (event_pop_data.index),
+        .link_valid     (lane_link_valid[lane]),
+        .link_boundary  (linking.events[lane].boundary),
+        .link_a         (linking.events[lane].a),
+        .link_b         (linking.events[lane].b),
+        .link_index     (linking.events[lane].index),
         .link_ready     (lane_link_ready[lane]),
-        .links_in_flight(lane_links[lane]),
+        .link_done      (lane_link_done[lane]),
         .uf_valid       (uf_if.lane_valid[lane]),
         .uf_ready       (uf_if.lane_ready[lane]),
         .uf_req         (uf_if.lane_req[lane]),
@@ -229,39 +342,24 @@ module cq_grow
         .delta          (lane_delta[lane]),
         .joined_valid   (lane_joined_valid[lane]),
         .joined_vertex  (lane_joined_vertex[lane]),
-        .token_valid    (lane_token_valid[lane]),
-        .token_ready    (First && scan_credit),
-        .token_read     (lane_token_read[lane]),
-        .token_last     (lane_token_last[lane]),
-        .token_keep     (lane_token_keep[lane]),
-        .token_vertex   (lane_token_vertex[lane]),
-        .token_index    (lane_token_index[lane]),
-        .token_boundary (lane_token_boundary[lane]),
-        .token_dead     (lane_token_dead[lane]),
-        .token_weight   (lane_token_weight[lane]),
-        .token_addr     (lane_token_addr[lane]),
-        .token_neighbor (lane_token_neighbor[lane]),
+        .token_valid    (token_valid[lane]),
+        .token_ready    (token_ready[lane]),
+        .token_read     (token_read[lane]),
+        .token_last     (token_last[lane]),
+        .token_keep     (token_keep[lane]),
+        .token_vertex   (token_vertex[lane]),
+        .token_index    (token_index[lane]),
+        .token_boundary (token_boundary[lane]),
+        .token_dead     (token_dead[lane]),
+        .token_weight   (token_weight[lane]),
+        .token_bank     (token_bank[lane]),
+        .token_word     (token_word[lane]),
+        .token_neighbor (token_neighbor[lane]),
         .front_idle     (lane_front_idle[lane]),
         .requests_idle  (lane_requests_idle[lane]),
         .request_held   (lane_request_held[lane])
     );
   end
-
-  // Lane 0 holds every vertex in pop order, so its tokens go straight on
-  assign token_valid      = lane_token_valid[0] && scan_credit;
-  assign token_read       = lane_token_read[0];
-  assign token_last       = lane_token_last[0];
-  assign token_keep       = lane_token_keep[0];
-  assign token_vertex     = lane_token_vertex[0];
-  assign token_index      = lane_token_index[0];
-  assign token_boundary   = lane_token_boundary[0];
-  assign token_dead       = lane_token_dead[0];
-  assign token_weight     = lane_token_weight[0];
-  assign token_addr       = lane_token_addr[0];
-  assign token_neighbor   = lane_token_neighbor[0];
-
-  assign stage_push_valid = lane_joined_valid[0];
-  assign stage_push_data  = lane_joined_vertex[0];
 
   // ===========================================================================
   // Support table
@@ -276,6 +374,13 @@ module cq_grow
   assign scrub_enable = (state == ST_IDLE) || (state == ST_LOAD) || (state == ST_CHECK)
       || (state == ST_UNION) || (state == ST_SCAN) || ((state == ST_START) && !lap_ok);
 
+  // Recovery events cannot be dropped, so the scan waits for queue room
+  assign scan_credit = (state != ST_SCAN)
+      || ((EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(ScanReserve)
+          <= (EventCountWidth + 1)'(EVENT_DEPTH));
+
+  assign edge_if.req_ready = (state == ST_IDLE);
+
   cq_grow_support u_support (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -285,9 +390,11 @@ module cq_grow
       .scrub_enable    (scrub_enable),
       .scrub_idle      (scrub_idle),
       .step            (step),
-      .token_valid     (token_valid),
-      .token_read      (token_read),
+      .token_enable    (scan_credit),
       .token_scan      (state == ST_SCAN),
+      .token_valid     (token_valid),
+      .token_ready     (token_ready),
+      .token_read      (token_read),
       .token_last      (token_last),
       .token_keep      (token_keep),
       .token_vertex    (token_vertex),
@@ -295,7 +402,8 @@ module cq_grow
       .token_boundary  (token_boundary),
       .token_dead      (token_dead),
       .token_weight    (token_weight),
-      .token_addr      (token_addr),
+      .token_bank      (token_bank),
+      .token_word      (token_word),
       .token_neighbor  (token_neighbor),
       .busy            (support_busy),
       .result_valid    (result_valid),
@@ -306,7 +414,8 @@ module cq_grow
       .result_boundary (result_boundary),
       .result_neighbor (result_neighbor),
       .result_index    (result_index),
-      .lookup_valid    (edge_if.req_valid && (state == ST_IDLE)),
+      .lookup_valid    (edge_if.req_valid && edge_if.req_ready),
+      .lookup_present  (edge_if.req_present),
       .lookup_addr     (edge_if.req_addr),
       .lookup_rsp_valid(edge_if.rsp_valid),
       .lookup_rsp_full (edge_if.rsp_full)
@@ -315,23 +424,87 @@ module cq_grow
   assign edge_if.steps = step;
 
   // ===========================================================================
+  // Result order
+  // ===========================================================================
+
+  logic                        vertex_out_valid;
+  logic       [GROW_LANES-1:0] vertex_out_push;
+  cq_vertex_t [GROW_LANES-1:0] vertex_out_data;
+  logic                        vertex_out_ready;
+  logic                        vertex_empty;
+  logic                        join_out_valid;
+  logic       [GROW_LANES-1:0] join_out_push;
+  cq_vertex_t [GROW_LANES-1:0] join_out_data;
+  logic                        join_out_ready;
+  logic                        join_empty;
+
+  cq_grow_collect #(
+      .WIDTH($bits(cq_vertex_t)),
+      .LANES(GROW_LANES),
+      .DEPTH(CollectDepth)
+  ) u_vertex_collect (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .group_valid(dispatch_fire),
+      .group_lanes(sorted.lanes),
+      .lane_room  (vertex_room),
+      .item_valid (result_valid & result_last),
+      .item_push  (result_keep),
+      .item_data  (result_vertex),
+      .out_valid  (vertex_out_valid),
+      .out_push   (vertex_out_push),
+      .out_data   (vertex_out_data),
+      .out_ready  (vertex_out_ready),
+      .empty      (vertex_empty)
+  );
+
+  cq_grow_collect #(
+      .WIDTH($bits(cq_vertex_t)),
+      .LANES(GROW_LANES),
+      .DEPTH(CollectDepth)
+  ) u_join_collect (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .group_valid(link_fire),
+      .group_lanes(linking.lanes),
+      .lane_room  (join_room),
+      .item_valid (lane_link_done),
+      .item_push  (lane_joined_valid),
+      .item_data  (lane_joined_vertex),
+      .out_valid  (join_out_valid),
+      .out_push   (join_out_push),
+      .out_data   (join_out_data),
+      .out_ready  (join_out_ready),
+      .empty      (join_empty)
+  );
+
+  // ===========================================================================
   // Boundary FIFO
   // ===========================================================================
 
-  logic result_push;
-  logic load_push;
+  // Survivors go before joined members when both are waiting
+  always_comb begin
+    boundary_push_valid = '0;
+    boundary_push_data  = '0;
+    if (state == ST_LOAD) begin
+      boundary_push_valid[0] = load_push;
+      boundary_push_data[0]  = defect_if.vertex;
+    end else if (vertex_out_valid) begin
+      boundary_push_valid = vertex_out_push;
+      boundary_push_data  = vertex_out_data;
+    end else if (join_out_valid) begin
+      boundary_push_valid = join_out_push;
+      boundary_push_data  = join_out_data;
+    end
+  end
 
-  assign result_push = result_valid && result_last && result_keep;
-  assign load_push = load_take && !defect_if.empty;
+  assign vertex_out_ready = (state != ST_LOAD) && boundary_push_ready;
+  assign join_out_ready   = (state != ST_LOAD) && !vertex_out_valid && boundary_push_ready;
 
-  assign stage_pop_ready = !load_push && !result_push && boundary_push_ready;
-  assign boundary_push_valid = load_push || result_push || stage_pop_valid;
-  assign boundary_push_data = load_push ? defect_if.vertex
-      : (result_push ? result_vertex : stage_pop_data);
-
-  cq_grow_queue #(
+  cq_grow_wide_queue #(
       .WIDTH($bits(cq_vertex_t)),
-      .DEPTH(VERTEX_MAX)
+      .DEPTH(VERTEX_MAX),
+      .LANES(GROW_LANES)
   ) u_boundary (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -345,39 +518,33 @@ module cq_grow
       .count     (boundary_count)
   );
 
-  cq_fifo #(
-      .WIDTH($bits(cq_vertex_t)),
-      .DEPTH(StageDepth)
-  ) u_stage (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(stage_push_valid),
-      .push_ready(stage_push_ready),
-      .push_data (stage_push_data),
-      .pop_valid (stage_pop_valid),
-      .pop_ready (stage_pop_ready),
-      .pop_data  (stage_pop_data),
-      .count     (stage_count)
-  );
-
   // ===========================================================================
-  // Event queue
+  // Fusion store
   // ===========================================================================
 
-  assign event_push_valid         = result_event;
-  assign event_push_data.boundary = result_boundary;
-  assign event_push_data.a        = result_vertex;
-  assign event_push_data.b        = result_neighbor;
-  assign event_push_data.index    = result_index;
+  // A cycle's events are stored together or dropped together, and a drop in a
+  // pass is repaired by the recovery scan
+  always_comb begin
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      event_push_data[lane].boundary = result_boundary[lane];
+      event_push_data[lane].a        = result_vertex[lane];
+      event_push_data[lane].b        = result_neighbor[lane];
+      event_push_data[lane].index    = result_index[lane];
+    end
+  end
 
-  cq_grow_queue #(
+  assign event_push_lanes = result_event;
+  assign event_push_valid = |result_event;
+
+  cq_grow_wide_queue #(
       .WIDTH($bits(event_t)),
-      .DEPTH(EVENT_DEPTH)
+      .DEPTH(EVENT_DEPTH),
+      .LANES(GROW_LANES)
   ) u_event (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (1'b0),
-      .push_valid(event_push_valid),
+      .push_valid(event_push_lanes),
       .push_ready(event_push_ready),
       .push_data (event_push_data),
       .pop_valid (event_pop_valid),
@@ -390,15 +557,18 @@ module cq_grow
   // Phase control
   // ===========================================================================
 
-  logic pipeline_empty;
-  logic requests_done;
-  logic pass_begin;
+  logic          pipeline_empty;
+  logic          requests_done;
+  logic          pass_begin;
   vertex_count_t delta_sum;
+  logic          vertex_out_fire;
 
-  assign pipeline_empty = (&lane_front_idle) && !support_busy;
-  assign requests_done = (&lane_requests_idle) && (stage_count == '0);
+  assign pipeline_empty = !popped.valid && !sorted.valid && (&lane_front_idle) && !support_busy
+      && vertex_empty;
+  assign requests_done = (&lane_requests_idle) && join_empty && !linking.valid;
   assign pass_begin = (state == ST_CHECK) && requests_done && (active_count != '0)
       && (boundary_count != '0);
+  assign vertex_out_fire = vertex_out_valid && vertex_out_ready;
 
   // Deltas are sign-extended by hand, because an element of a packed array
   // is unsigned
@@ -423,19 +593,21 @@ module cq_grow
       survivors      <= '0;
       scan_remaining <= '0;
       overflow       <= 1'b0;
+      load_lane      <= '0;
     end else begin
       decode_start_q <= 1'b0;
       done_q         <= 1'b0;
 
       active_count   <= active_count + delta_sum;
-      if (find_pop) begin
-        pass_remaining <= pass_remaining - 1'b1;
+      if (load_push) load_lane <= load_lane + 1'b1;
+      if (state == ST_PASS) begin
+        pass_remaining <= pass_remaining - vertex_count_t'(pop_tally);
       end
-      if (scan_pop) begin
-        scan_remaining <= scan_remaining - 1'b1;
+      if (state == ST_SCAN) begin
+        scan_remaining <= scan_remaining - vertex_count_t'(pop_tally);
       end
-      if ((state == ST_PASS) && result_push) begin
-        survivors <= survivors + 1'b1;
+      if ((state == ST_PASS) && vertex_out_fire) begin
+        survivors <= survivors + vertex_count_t'(tally(vertex_out_push));
       end
       if ((state == ST_PASS) && event_push_valid && !event_push_ready) begin
         overflow <= 1'b1;
@@ -458,12 +630,13 @@ module cq_grow
             decode_start_q <= 1'b1;
             step           <= '0;
             active_count   <= '0;
+            load_lane      <= '0;
             state          <= ST_LOAD;
           end
         end
 
         ST_LOAD: begin
-          if (load_take && defect_if.last) state <= ST_CHECK;
+          if (defect_if.valid && defect_if.ready && defect_if.last) state <= ST_CHECK;
         end
 
         ST_CHECK: begin
@@ -484,7 +657,7 @@ module cq_grow
         end
 
         ST_UNION: begin
-          if ((event_count == '0) && !(|lane_request_held)) begin
+          if ((event_count == '0) && !linking.valid && !(|lane_request_held)) begin
             if (overflow) begin
               overflow       <= 1'b0;
               scan_remaining <= survivors;

@@ -4,6 +4,7 @@
 
 module cq_grow_lane
   import cq_pkg::*;
+  import cq_grow_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,13 +21,13 @@ module cq_grow_lane
     output logic       pop_ready,
 
     // fusion and boundary events
-    input  logic                 link_valid,
-    input  logic                 link_boundary,
-    input  cq_vertex_t           link_a,
-    input  cq_vertex_t           link_b,
-    input  cq_local_edge_e       link_index,
-    output logic                 link_ready,
-    output logic           [3:0] links_in_flight,
+    input  logic           link_valid,
+    input  logic           link_boundary,
+    input  cq_vertex_t     link_a,
+    input  cq_vertex_t     link_b,
+    input  cq_local_edge_e link_index,
+    output logic           link_ready,
+    output logic           link_done,
 
     // root table port
     output logic       uf_valid,
@@ -51,18 +52,19 @@ module cq_grow_lane
     output cq_vertex_t        joined_vertex,
 
     // edge tokens in pop order
-    output logic                          token_valid,
-    input  logic                          token_ready,
-    output logic                          token_read,
-    output logic                          token_last,
-    output logic                          token_keep,
-    output cq_vertex_t                    token_vertex,
-    output cq_local_edge_e                token_index,
-    output logic                          token_boundary,
-    output logic                          token_dead,
-    output logic           [WEIGHT_W-1:0] token_weight,
-    output logic           [  EDGE_W-1:0] token_addr,
-    output cq_vertex_t                    token_neighbor,
+    output logic                            token_valid,
+    input  logic                            token_ready,
+    output logic                            token_read,
+    output logic                            token_last,
+    output logic                            token_keep,
+    output cq_vertex_t                      token_vertex,
+    output cq_local_edge_e                  token_index,
+    output logic                            token_boundary,
+    output logic                            token_dead,
+    output logic             [WEIGHT_W-1:0] token_weight,
+    output cq_support_bank_t                token_bank,
+    output cq_support_word_t                token_word,
+    output cq_vertex_t                      token_neighbor,
 
     // occupancy
     output logic front_idle,
@@ -91,7 +93,8 @@ module cq_grow_lane
     logic                boundary;
     logic                dead;
     logic [WEIGHT_W-1:0] weight;
-    logic [EDGE_W-1:0]   addr;
+    cq_support_bank_t    bank;
+    cq_support_word_t    word;
     cq_vertex_t          neighbor;
   } grow_edge_t;
 
@@ -215,14 +218,13 @@ module cq_grow_lane
   assign delta = uf_rsp.active_delta;
   assign joined_valid = uf_rsp_valid && (request_pop_data.op == UF_UNION) && uf_rsp.joined;
   assign joined_vertex = request_pop_data.vertex;
+  assign link_done = rsp_link;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finds_in_flight <= '0;
-      links_in_flight <= '0;
     end else begin
       finds_in_flight <= finds_in_flight + ring_count_t'(find_pop) - ring_count_t'(rsp_find);
-      links_in_flight <= links_in_flight + 4'(link_take) - 4'(rsp_link);
     end
   end
 
@@ -314,7 +316,8 @@ module cq_grow_lane
       pend_push_data[index].boundary = graph_edges[index].boundary;
       pend_push_data[index].dead     = graph_edges[index].dead;
       pend_push_data[index].weight   = graph_edges[index].weight;
-      pend_push_data[index].addr     = graph_edges[index].addr;
+      pend_push_data[index].bank     = support_bank(graph_edges[index].addr);
+      pend_push_data[index].word     = support_word(graph_edges[index].addr);
       pend_push_data[index].neighbor = graph_edges[index].neighbor;
     end
   end
@@ -382,7 +385,8 @@ module cq_grow_lane
   assign token_boundary = token_edge.boundary;
   assign token_dead     = token_edge.dead;
   assign token_weight   = token_edge.weight;
-  assign token_addr     = token_edge.addr;
+  assign token_bank     = token_edge.bank;
+  assign token_word     = token_edge.word;
   assign token_neighbor = token_edge.neighbor;
 
   assign ring_pop       = token_fire && token_last;

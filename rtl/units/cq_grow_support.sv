@@ -1,9 +1,10 @@
 // =============================================================================
-// cq_grow_support.sv  Edge support table and its update pipeline
+// cq_grow_support.sv  Banked edge support table and its update pipelines
 // =============================================================================
 
 module cq_grow_support
   import cq_pkg::*;
+  import cq_grow_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -16,47 +17,47 @@ module cq_grow_support
     output logic              scrub_idle,
     input  logic [STEP_W-1:0] step,
 
-    // edge tokens, one per cycle, never stalled
-    input  logic                          token_valid,
-    input  logic                          token_read,
-    input  logic                          token_scan,
-    input  logic                          token_last,
-    input  logic                          token_keep,
-    input  cq_vertex_t                    token_vertex,
-    input  cq_local_edge_e                token_index,
-    input  logic                          token_boundary,
-    input  logic                          token_dead,
-    input  logic           [WEIGHT_W-1:0] token_weight,
-    input  logic           [  EDGE_W-1:0] token_addr,
-    input  cq_vertex_t                    token_neighbor,
-    output logic                          busy,
+    // edge tokens, one per lane and cycle
+    input  logic                                            token_enable,
+    input  logic                                            token_scan,
+    input  logic             [GROW_LANES-1:0]               token_valid,
+    output logic             [GROW_LANES-1:0]               token_ready,
+    input  logic             [GROW_LANES-1:0]               token_read,
+    input  logic             [GROW_LANES-1:0]               token_last,
+    input  logic             [GROW_LANES-1:0]               token_keep,
+    input  cq_vertex_t       [GROW_LANES-1:0]               token_vertex,
+    input  cq_local_edge_e   [GROW_LANES-1:0]               token_index,
+    input  logic             [GROW_LANES-1:0]               token_boundary,
+    input  logic             [GROW_LANES-1:0]               token_dead,
+    input  logic             [GROW_LANES-1:0][WEIGHT_W-1:0] token_weight,
+    input  cq_support_bank_t [GROW_LANES-1:0]               token_bank,
+    input  cq_support_word_t [GROW_LANES-1:0]               token_word,
+    input  cq_vertex_t       [GROW_LANES-1:0]               token_neighbor,
+    output logic                                            busy,
 
-    // results, in token order
-    output logic           result_valid,
-    output logic           result_last,
-    output logic           result_keep,
-    output cq_vertex_t     result_vertex,
-    output logic           result_event,
-    output logic           result_boundary,
-    output cq_vertex_t     result_neighbor,
-    output cq_local_edge_e result_index,
+    // results, in token order within each lane
+    output logic           [GROW_LANES-1:0] result_valid,
+    output logic           [GROW_LANES-1:0] result_last,
+    output logic           [GROW_LANES-1:0] result_keep,
+    output cq_vertex_t     [GROW_LANES-1:0] result_vertex,
+    output logic           [GROW_LANES-1:0] result_event,
+    output logic           [GROW_LANES-1:0] result_boundary,
+    output cq_vertex_t     [GROW_LANES-1:0] result_neighbor,
+    output cq_local_edge_e [GROW_LANES-1:0] result_index,
 
-    // full-edge lookups
-    input  logic              lookup_valid,
-    input  logic [EDGE_W-1:0] lookup_addr,
-    output logic              lookup_rsp_valid,
-    output logic              lookup_rsp_full
+    // full-edge lookups of one vertex, taken whenever lookup_valid is high
+    input  logic                               lookup_valid,
+    input  logic [LOCAL_EDGES-1:0]             lookup_present,
+    input  logic [LOCAL_EDGES-1:0][EDGE_W-1:0] lookup_addr,
+    output logic                               lookup_rsp_valid,
+    output logic [LOCAL_EDGES-1:0]             lookup_rsp_full
 );
 
   // ===========================================================================
-  // Table layout
+  // Local types and sizes
   // ===========================================================================
 
-  // Even and odd edge addresses sit in two banks, so the sweep after reset
-  // writes two words per cycle and ends within the reset budget.
-  localparam int Banks = 2;
-  localparam int BankWords = (EDGE_MAX + 1) / 2;
-  localparam int BankAddressWidth = $clog2(BankWords);
+  localparam int LaneWidth = $clog2(GROW_LANES);
 
   // A word is valid only when its tag equals the decode generation. The scrub
   // rewrites every word within LapLimit decodes, so a tag never wraps onto
@@ -65,8 +66,7 @@ module cq_grow_support
   localparam int LapLimit = 2 ** (GenWidth - 1) - 1;
 
   typedef logic [GenWidth-1:0] gen_t;
-  typedef logic [EDGE_W-1:0] edge_addr_t;
-  typedef logic [BankAddressWidth-1:0] bank_addr_t;
+  typedef logic [LaneWidth-1:0] lane_t;
 
   typedef struct packed {
     gen_t                 tag;
@@ -86,50 +86,57 @@ module cq_grow_support
   typedef struct packed {
     logic                valid;
     op_e                 op;
-    logic                read;
+    lane_t               lane;
     logic                scan;
-    logic                last;
-    logic                keep;
-    cq_vertex_t          vertex;
-    cq_local_edge_e      index;
-    logic                boundary;
     logic                dead;
     logic [WEIGHT_W-1:0] weight;
-    edge_addr_t          addr;
-    cq_vertex_t          neighbor;
-  } stage_t;
+    cq_support_word_t    word;
+  } bank_stage_t;
 
   typedef struct packed {
-    logic       valid;
-    logic       grow;
-    edge_addr_t addr;
-    entry_t     data;
+    logic           valid;
+    logic           read;
+    logic           scan;
+    logic           last;
+    logic           keep;
+    cq_vertex_t     vertex;
+    cq_local_edge_e index;
+    logic           boundary;
+    cq_vertex_t     neighbor;
+  } lane_stage_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             grow;
+    cq_support_word_t word;
+    entry_t           data;
   } write_t;
 
   typedef struct packed {
-    logic       valid;
-    edge_addr_t addr;
-    entry_t     data;
+    logic             valid;
+    cq_support_word_t word;
+    entry_t           data;
   } forward_t;
 
-  localparam edge_addr_t LastEdge = edge_addr_t'(EDGE_MAX - 1);
-  localparam bank_addr_t LastBankWord = bank_addr_t'(BankWords - 1);
+  typedef struct packed {
+    logic                               valid;
+    logic [LOCAL_EDGES-1:0]             present;
+    cq_support_bank_t [LOCAL_EDGES-1:0] bank;
+  } lookup_stage_t;
 
-  function automatic bank_addr_t bank_word(edge_addr_t addr);
-    return bank_addr_t'(addr >> 1);
-  endfunction
+  localparam cq_support_word_t LastWord = SUPPORT_WORD_W'(SUPPORT_WORDS - 1);
 
   // ===========================================================================
   // Generation, sweep and scrub
   // ===========================================================================
 
-  gen_t       gen;
-  gen_t       lap_gen;
-  gen_t       next_age;
-  logic       sweeping;
-  bank_addr_t sweep_word;
-  edge_addr_t scrub_addr;
-  logic       scrub_issue;
+  gen_t             gen;
+  gen_t             lap_gen;
+  gen_t             next_age;
+  logic             sweeping;
+  cq_support_word_t sweep_word;
+  cq_support_word_t scrub_word;
+  logic             scrub_issue;
 
   assign sweep_done = !sweeping;
   assign next_age   = gen + 1'b1 - lap_gen;
@@ -141,226 +148,365 @@ module cq_grow_support
       lap_gen    <= '0;
       sweeping   <= 1'b1;
       sweep_word <= '0;
-      scrub_addr <= '0;
+      scrub_word <= '0;
     end else begin
       if (sweeping) begin
         sweep_word <= sweep_word + 1'b1;
-        if (sweep_word == LastBankWord) begin
-          sweeping <= 1'b0;
-        end
+        if (sweep_word == LastWord) sweeping <= 1'b0;
       end
-      if (decode_begin) begin
-        gen <= gen + 1'b1;
-      end
+      if (decode_begin) gen <= gen + 1'b1;
       if (scrub_issue) begin
-        if (scrub_addr == LastEdge) begin
-          scrub_addr <= '0;
+        if (scrub_word == LastWord) begin
+          scrub_word <= '0;
           lap_gen    <= gen;
         end else begin
-          scrub_addr <= scrub_addr + 1'b1;
+          scrub_word <= scrub_word + 1'b1;
         end
       end
     end
   end
 
   // ===========================================================================
-  // Read pipeline
+  // Bank grants
   // ===========================================================================
 
-  stage_t                 stage0;
-  stage_t                 stage1;
-  stage_t                 stage2;
-  stage_t                 stage_next;
-  logic       [Banks-1:0] read_enable;
-  entry_t     [Banks-1:0] read_data;
-  write_t                 write_q;
-  forward_t               forward1_q;
-  forward_t               forward2_q;
-  logic       [Banks-1:0] write_enable;
-  bank_addr_t             write_word;
-  entry_t                 write_word_data;
-
-  // Tokens, then lookups, then the scrub take the read port
-  assign scrub_issue = scrub_enable && !sweeping && !token_valid && !lookup_valid;
+  // Updates that meet on one bank go one per cycle, the lowest lane first. A
+  // lane without a read holds no bank.
+  logic [GROW_LANES-1:0] grant;
 
   always_comb begin
-    stage_next = '0;
-    if (token_valid) begin
-      stage_next.valid    = 1'b1;
-      stage_next.op       = OP_TOKEN;
-      stage_next.read     = token_read;
-      stage_next.scan     = token_scan;
-      stage_next.last     = token_last;
-      stage_next.keep     = token_keep;
-      stage_next.vertex   = token_vertex;
-      stage_next.index    = token_index;
-      stage_next.boundary = token_boundary;
-      stage_next.dead     = token_dead;
-      stage_next.weight   = token_weight;
-      stage_next.addr     = token_addr;
-      stage_next.neighbor = token_neighbor;
-    end else if (lookup_valid) begin
-      stage_next.valid = 1'b1;
-      stage_next.op    = OP_LOOKUP;
-      stage_next.read  = 1'b1;
-      stage_next.addr  = lookup_addr;
-    end else if (scrub_issue) begin
-      stage_next.valid = 1'b1;
-      stage_next.op    = OP_SCRUB;
-      stage_next.read  = 1'b1;
-      stage_next.addr  = scrub_addr;
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int lower = 0; lower < lane; lower++) begin
+        if (token_valid[lower] && token_read[lower] && token_bank[lower] == token_bank[lane]) begin
+          blocked = 1'b1;
+        end
+      end
+      token_ready[lane] = token_enable && !(token_read[lane] && blocked);
+    end
+  end
+
+  assign grant = token_valid & token_ready;
+
+  // Tokens, then lookups, then the scrub take the banks
+  assign scrub_issue = scrub_enable && !sweeping && !(|token_valid) && !lookup_valid;
+
+  // ===========================================================================
+  // Lane pipelines
+  // ===========================================================================
+
+  lane_stage_t [GROW_LANES-1:0] lane_next;
+  lane_stage_t [GROW_LANES-1:0] lane_stage0;
+  lane_stage_t [GROW_LANES-1:0] lane_stage1;
+  lane_stage_t [GROW_LANES-1:0] lane_stage2;
+
+  always_comb begin
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      lane_next[lane]          = '0;
+      lane_next[lane].valid    = grant[lane];
+      lane_next[lane].read     = token_read[lane];
+      lane_next[lane].scan     = token_scan;
+      lane_next[lane].last     = token_last[lane];
+      lane_next[lane].keep     = token_keep[lane];
+      lane_next[lane].vertex   = token_vertex[lane];
+      lane_next[lane].index    = token_index[lane];
+      lane_next[lane].boundary = token_boundary[lane];
+      lane_next[lane].neighbor = token_neighbor[lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage0 <= '0;
-      stage1 <= '0;
-      stage2 <= '0;
+      lane_stage0 <= '0;
+      lane_stage1 <= '0;
+      lane_stage2 <= '0;
     end else begin
-      stage0 <= stage_next;
-      stage1 <= stage0;
-      stage2 <= stage1;
+      lane_stage0 <= lane_next;
+      lane_stage1 <= lane_stage0;
+      lane_stage2 <= lane_stage1;
     end
   end
 
-  assign busy = (stage0.valid && stage0.op == OP_TOKEN) || (stage1.valid && stage1.op == OP_TOKEN)
-      || (stage2.valid && stage2.op == OP_TOKEN);
-  assign scrub_idle = !(stage0.valid && stage0.op == OP_SCRUB)
-      && !(stage1.valid && stage1.op == OP_SCRUB) && !(stage2.valid && stage2.op == OP_SCRUB)
-      && !write_q.valid;
+  always_comb begin
+    busy = 1'b0;
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      busy = busy || lane_stage0[lane].valid || lane_stage1[lane].valid || lane_stage2[lane].valid;
+    end
+  end
+
+  // ===========================================================================
+  // Lookup pipeline
+  // ===========================================================================
+
+  lookup_stage_t lookup_next;
+  lookup_stage_t lookup_stage0;
+  lookup_stage_t lookup_stage1;
+  lookup_stage_t lookup_stage2;
+
+  always_comb begin
+    lookup_next         = '0;
+    lookup_next.valid   = lookup_valid;
+    lookup_next.present = lookup_present;
+    for (int slot = 0; slot < LOCAL_EDGES; slot++) begin
+      lookup_next.bank[slot] = support_bank(lookup_addr[slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_stage0 <= '0;
+      lookup_stage1 <= '0;
+      lookup_stage2 <= '0;
+    end else begin
+      lookup_stage0 <= lookup_next;
+      lookup_stage1 <= lookup_stage0;
+      lookup_stage2 <= lookup_stage1;
+    end
+  end
 
   // ===========================================================================
   // Banks
   // ===========================================================================
 
-  assign write_word = sweeping ? sweep_word : bank_word(write_q.addr);
-  assign write_word_data = sweeping ? '0 : write_q.data;
+  logic [SUPPORT_BANKS-1:0]                bank_token;
+  logic [SUPPORT_BANKS-1:0][LaneWidth-1:0] bank_lane;
+  logic [SUPPORT_BANKS-1:0]                bank_lookup;
+  logic [SUPPORT_BANKS-1:0]                bank_full;
+  logic [SUPPORT_BANKS-1:0]                bank_fresh;
+  logic [SUPPORT_BANKS-1:0]                bank_filled;
+  logic [SUPPORT_BANKS-1:0]                bank_scrubbing;
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [EntryWidth-1:0] bank_data;
+  for (genvar bank = 0; bank < SUPPORT_BANKS; bank++) begin : g_bank
+    localparam bit TimeBank = (bank >= SUPPORT_GROUP_BANKS);
+    localparam int Words = TimeBank ? TIME_WORDS : SPATIAL_WORDS;
+    localparam int AddressWidth = $clog2(Words);
 
-    assign read_enable[bank]  = stage0.valid && stage0.read && (stage0.addr[0] == bank[0]);
-    assign write_enable[bank] = sweeping || (write_q.valid && (write_q.addr[0] == bank[0]));
-    assign read_data[bank]    = entry_t'(bank_data);
+    bank_stage_t                  stage_next;
+    bank_stage_t                  stage0;
+    bank_stage_t                  stage1;
+    bank_stage_t                  stage2;
+    write_t                       write_next;
+    write_t                       write_q;
+    forward_t                     forward1_q;
+    forward_t                     forward2_q;
+    logic        [EntryWidth-1:0] read_data;
+    logic                         scrub_here;
 
+    // -------------------------------------------------------------------------
+    // Operation select
+    // -------------------------------------------------------------------------
+    assign scrub_here = scrub_issue && (int'(scrub_word) < Words);
+
+    always_comb begin
+      stage_next = '0;
+      for (int lane = 0; lane < GROW_LANES; lane++) begin
+        if (grant[lane] && token_read[lane] && token_bank[lane] == SUPPORT_BANK_W'(bank)) begin
+          stage_next.valid  = 1'b1;
+          stage_next.op     = OP_TOKEN;
+          stage_next.lane   = lane_t'(lane);
+          stage_next.scan   = token_scan;
+          stage_next.dead   = token_dead[lane];
+          stage_next.weight = token_weight[lane];
+          stage_next.word   = token_word[lane];
+        end
+      end
+      if (!stage_next.valid) begin
+        for (int slot = 0; slot < LOCAL_EDGES; slot++) begin
+          if (lookup_next.valid && lookup_next.present[slot]
+              && lookup_next.bank[slot] == SUPPORT_BANK_W'(bank)) begin
+            stage_next.valid = 1'b1;
+            stage_next.op    = OP_LOOKUP;
+            stage_next.word  = support_word(lookup_addr[slot]);
+          end
+        end
+      end
+      if (!stage_next.valid && scrub_here) begin
+        stage_next.valid = 1'b1;
+        stage_next.op    = OP_SCRUB;
+        stage_next.word  = scrub_word;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage0 <= '0;
+        stage1 <= '0;
+        stage2 <= '0;
+      end else begin
+        stage0 <= stage_next;
+        stage1 <= stage0;
+        stage2 <= stage1;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // RAM
+    // -------------------------------------------------------------------------
     cq_sram_2p #(
-        .WORDS(BankWords),
+        .WORDS(Words),
         .WIDTH(EntryWidth)
     ) u_bank (
         .clk          (clk),
-        .read_enable  (read_enable[bank]),
-        .read_address (bank_word(stage0.addr)),
-        .read_data    (bank_data),
-        .write_enable (write_enable[bank]),
-        .write_address(write_word),
-        .write_data   (write_word_data)
+        .read_enable  (stage0.valid),
+        .read_address (stage0.word[AddressWidth-1:0]),
+        .read_data    (read_data),
+        .write_enable (write_q.valid),
+        .write_address(write_q.word[AddressWidth-1:0]),
+        .write_data   (write_q.data)
     );
+
+    // -------------------------------------------------------------------------
+    // Update
+    // -------------------------------------------------------------------------
+    entry_t                 entry;
+    logic                   entry_valid;
+    logic                   entry_full;
+    logic   [SUPPORT_W-1:0] grown;
+    logic   [   WEIGHT_W:0] weight_units;
+    logic   [SUPPORT_W-1:0] target;
+    logic                   becomes_full;
+    logic                   token_now;
+    logic                   grow_write;
+    logic                   scrub_write;
+
+    // The three updates before this one may not have reached the RAM when this
+    // word was read, so the newest matching one replaces the read data.
+    always_comb begin
+      entry = entry_t'(read_data);
+      if (forward2_q.valid && forward2_q.word == stage2.word) entry = forward2_q.data;
+      if (forward1_q.valid && forward1_q.word == stage2.word) entry = forward1_q.data;
+      if (write_q.grow && write_q.word == stage2.word) entry = write_q.data;
+    end
+
+    assign entry_valid  = (entry.tag == gen);
+    assign entry_full   = entry_valid && entry.full;
+    assign grown        = (entry_valid ? entry.support : '0) + 1'b1;
+    assign weight_units = {1'b0, stage2.weight} + 1'b1;
+    assign target       = SUPPORT_W'({weight_units, 1'b0});
+    assign becomes_full = stage2.dead || (grown >= target);
+
+    assign token_now    = stage2.valid && (stage2.op == OP_TOKEN);
+    assign grow_write   = token_now && !stage2.scan && !entry_full;
+    assign scrub_write  = stage2.valid && (stage2.op == OP_SCRUB) && !entry_valid;
+
+    always_comb begin
+      write_next = '0;
+      if (sweeping) begin
+        write_next.valid = (int'(sweep_word) < Words);
+        write_next.word  = sweep_word;
+      end else if (grow_write) begin
+        write_next.valid          = 1'b1;
+        write_next.grow           = 1'b1;
+        write_next.word           = stage2.word;
+        write_next.data.tag       = gen;
+        write_next.data.full_step = step;
+        write_next.data.full      = becomes_full;
+        write_next.data.support   = becomes_full ? target : grown;
+      end else if (scrub_write) begin
+        write_next.valid    = 1'b1;
+        write_next.word     = stage2.word;
+        write_next.data.tag = gen;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_q    <= '0;
+        forward1_q <= '0;
+        forward2_q <= '0;
+      end else begin
+        write_q          <= write_next;
+        forward1_q.valid <= write_q.grow;
+        forward1_q.word  <= write_q.word;
+        forward1_q.data  <= write_q.data;
+        forward2_q       <= forward1_q;
+      end
+    end
+
+    assign bank_token[bank] = token_now;
+    assign bank_lane[bank] = stage2.lane;
+    assign bank_lookup[bank] = stage2.valid && (stage2.op == OP_LOOKUP);
+    assign bank_full[bank] = entry_full;
+    assign bank_fresh[bank] = entry_full && (entry.full_step == step);
+    assign bank_filled[bank] = grow_write && becomes_full;
+    assign bank_scrubbing[bank] = (stage0.valid && stage0.op == OP_SCRUB)
+        || (stage1.valid && stage1.op == OP_SCRUB) || (stage2.valid && stage2.op == OP_SCRUB)
+        || (write_q.valid && !write_q.grow);
+  end
+
+  assign scrub_idle = !(|bank_scrubbing);
+
+  // ===========================================================================
+  // Lane results
+  // ===========================================================================
+
+  logic [GROW_LANES-1:0] keep_acc;
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_result
+    logic        full;
+    logic        fresh;
+    logic        filled;
+    logic        keep_now;
+    lane_stage_t current;
+
+    assign current = lane_stage2[lane];
+
+    always_comb begin
+      full   = 1'b0;
+      fresh  = 1'b0;
+      filled = 1'b0;
+      for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
+        if (bank_token[bank] && bank_lane[bank] == lane_t'(lane)) begin
+          full   = bank_full[bank];
+          fresh  = bank_fresh[bank];
+          filled = bank_filled[bank];
+        end
+      end
+    end
+
+    // A growing vertex stays while an edge is open or filled in this step. The
+    // recovery scan keeps only vertices with an open edge.
+    always_comb begin
+      if (!current.read) keep_now = current.keep;
+      else if (current.scan) keep_now = !full;
+      else keep_now = !full || fresh;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        keep_acc[lane] <= 1'b0;
+      end else if (current.valid) begin
+        keep_acc[lane] <= current.last ? 1'b0 : (keep_acc[lane] || keep_now);
+      end
+    end
+
+    assign result_valid[lane]    = current.valid;
+    assign result_last[lane]     = current.last;
+    assign result_keep[lane]     = keep_acc[lane] || keep_now;
+    assign result_vertex[lane]   = current.vertex;
+    assign result_event[lane]    = current.valid && current.read && (current.scan ? fresh : filled);
+    assign result_boundary[lane] = current.boundary;
+    assign result_neighbor[lane] = current.neighbor;
+    assign result_index[lane]    = current.index;
   end
 
   // ===========================================================================
-  // Update
+  // Lookup responses
   // ===========================================================================
 
-  entry_t                 entry;
-  logic                   entry_valid;
-  logic                   entry_full;
-  logic                   entry_fresh;
-  logic   [SUPPORT_W-1:0] entry_support;
-  logic   [SUPPORT_W-1:0] grown;
-  logic   [   WEIGHT_W:0] weight_units;
-  logic   [SUPPORT_W-1:0] target;
-  logic                   becomes_full;
-  logic                   token_now;
-  logic                   grow_write;
-  logic                   scrub_write;
-  logic                   keep_now;
-  logic                   keep_acc;
-  write_t                 write_next;
-
-  // The three updates before this one may not have reached the RAM when this
-  // word was read, so the newest matching one replaces the read data.
-  always_comb begin
-    entry = read_data[stage2.addr[0]];
-    if (forward2_q.valid && forward2_q.addr == stage2.addr) entry = forward2_q.data;
-    if (forward1_q.valid && forward1_q.addr == stage2.addr) entry = forward1_q.data;
-    if (write_q.grow && write_q.addr == stage2.addr) entry = write_q.data;
-  end
-
-  assign entry_valid   = (entry.tag == gen);
-  assign entry_full    = entry_valid && entry.full;
-  assign entry_fresh   = entry_full && (entry.full_step == step);
-  assign entry_support = entry_valid ? entry.support : '0;
-  assign grown         = entry_support + 1'b1;
-  assign weight_units  = {1'b0, stage2.weight} + 1'b1;
-  assign target        = SUPPORT_W'({weight_units, 1'b0});
-  assign becomes_full  = stage2.dead || (grown >= target);
-
-  assign token_now     = stage2.valid && (stage2.op == OP_TOKEN);
-  assign grow_write    = token_now && stage2.read && !stage2.scan && !entry_full;
-  assign scrub_write   = stage2.valid && (stage2.op == OP_SCRUB) && !entry_valid;
+  assign lookup_rsp_valid = lookup_stage2.valid;
 
   always_comb begin
-    write_next = '0;
-    if (grow_write) begin
-      write_next.valid          = 1'b1;
-      write_next.grow           = 1'b1;
-      write_next.addr           = stage2.addr;
-      write_next.data.tag       = gen;
-      write_next.data.full_step = step;
-      write_next.data.full      = becomes_full;
-      write_next.data.support   = becomes_full ? target : grown;
-    end else if (scrub_write) begin
-      write_next.valid    = 1'b1;
-      write_next.addr     = stage2.addr;
-      write_next.data.tag = gen;
-    end
-  end
-
-  // A growing vertex stays while an edge is open or filled in this step. The
-  // recovery scan keeps only vertices with an open edge.
-  always_comb begin
-    if (!stage2.read) begin
-      keep_now = stage2.keep;
-    end else if (stage2.scan) begin
-      keep_now = !entry_full;
-    end else begin
-      keep_now = !entry_full ? 1'b1 : entry_fresh;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_q    <= '0;
-      forward1_q <= '0;
-      forward2_q <= '0;
-      keep_acc   <= 1'b0;
-    end else begin
-      write_q          <= write_next;
-      forward1_q.valid <= write_q.grow;
-      forward1_q.addr  <= write_q.addr;
-      forward1_q.data  <= write_q.data;
-      forward2_q       <= forward1_q;
-      if (token_now) begin
-        keep_acc <= stage2.last ? 1'b0 : (keep_acc || keep_now);
+    for (int slot = 0; slot < LOCAL_EDGES; slot++) begin
+      lookup_rsp_full[slot] = 1'b0;
+      for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
+        if (lookup_stage2.present[slot] && lookup_stage2.bank[slot] == SUPPORT_BANK_W'(bank)
+            && bank_lookup[bank]) begin
+          lookup_rsp_full[slot] = bank_full[bank];
+        end
       end
     end
   end
-
-  // ===========================================================================
-  // Results
-  // ===========================================================================
-
-  assign result_valid = token_now;
-  assign result_last = stage2.last;
-  assign result_keep = keep_acc || keep_now;
-  assign result_vertex = stage2.vertex;
-  assign result_event    = (grow_write && becomes_full) || (token_now && stage2.read && stage2.scan && entry_fresh);
-  assign result_boundary = stage2.boundary;
-  assign result_neighbor = stage2.neighbor;
-  assign result_index = stage2.index;
-
-  assign lookup_rsp_valid = stage2.valid && (stage2.op == OP_LOOKUP);
-  assign lookup_rsp_full = entry_full;
 
 endmodule
