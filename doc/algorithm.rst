@@ -213,12 +213,26 @@ The following rules fix the internal schedule of the engine. No record
 depends on them, and the reference model need not follow them.
 
 - The boundary FIFO of a graph holds the vertices that still have an edge
-  that is not full. It is loaded with the defects in ascending order. In
-  every pass, the vertices that remain are pushed back in pop order, and the
-  vertices that joined a cluster in that step follow in the order of their
-  fusion events.
+  that is not full. It is loaded with the defects in ascending order. A pass
+  pops up to four vertices per cycle. The vertices that remain are pushed
+  back in pop order, and the vertices that joined a cluster in that step
+  follow in the order of their fusion events.
 - Vertices popped in the same cycle go to the lanes in ascending address,
-  lane 0 taking the lowest.
+  lane 0 taking the lowest, and pop order within that cycle is lane order.
+- Support updates that fall on one bank of the support table in the same
+  cycle are applied one per cycle, the lowest lane first. A held update is
+  retried unchanged in the next cycle.
+- An edge grown from both of its ends in the same cycle receives two
+  half-steps. Both name the one bank that holds the edge, so the half-step
+  of the lower lane is applied first and the other in a later cycle. The edge
+  becomes full at the first half-step that fills it, and only that
+  half-step records a fusion event.
+- Fusion events enter the fusion store in the cycle their edge becomes
+  full, lanes in ascending order. The events of one cycle are stored
+  together or dropped together. After a drop, a recovery scan of the
+  remaining vertices records again every edge that became full in the step.
+  During the scan, remaining vertices are pushed back ahead of joined
+  vertices that wait in the same cycle.
 - A union links the root of the smaller cluster under the larger one. On
   equal sizes the lower root stays the root.
 - Every find halves the path it walks.

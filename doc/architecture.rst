@@ -71,7 +71,8 @@ has flat ports.
      - banked root table, union by size, path halving, cluster state
    * - ``cq_grow``
      - 2
-     - weighted growth in half-edge steps, boundary FIFO, support table
+     - weighted growth in half-edge steps on four lanes, boundary FIFO,
+       fusion store, banked support table
    * - ``cq_peel``
      - 2
      - spanning trees, peeling, correction routing, round release
@@ -220,12 +221,77 @@ and a background scrubber clears stale tags in idle bank cycles.
 3.6 Support table lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cq_edge_if`` lets ``cq_peel`` read the full bit of an edge from the
-support table of ``cq_grow`` after growth, with the answer exactly
-``EDGE_LOOKUP_LATENCY`` cycles after the request. It also carries ``G``,
-the number of growth steps of the decode.
+``cq_edge_if`` lets ``cq_peel`` read the full bits of the local edges of one
+vertex from the support table of ``cq_grow`` after growth. It also carries
+``G``, the number of growth steps of the decode. Its signals are listed
+below.
 
-3.7 Corrections, carries and release
+.. list-table:: Support table lookup signals
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``req_valid``, ``req_ready``
+     - peel to grow, grow to peel
+     - request handshake
+   * - ``req_present[e]``, ``req_addr[e]``
+     - peel to grow
+     - present bit and edge address of local edge ``e`` of one vertex, as
+       ``cq_graph`` returns them
+   * - ``rsp_valid``, ``rsp_full[e]``
+     - grow to peel
+     - one response per accepted request, in request order, with the full
+       bit of slot ``e`` at the end of growth (0 for an absent slot)
+   * - ``steps``
+     - grow to peel
+     - ``G``
+
+Lookups are made only while ``cq_grow`` is idle after the ``done`` of the
+decode being peeled and before the next decode starts. ``cq_grow`` holds
+``req_ready`` high at exactly those times and low at every other time.
+Responses cannot be stalled. ``cq_grow`` answers every lookup exactly
+``EDGE_LOOKUP_LATENCY`` (3) cycles after acceptance and takes one vertex
+per cycle. ``cq_peel`` must not rely on the fixed latency. It keeps at most
+``EDGE_LOOKUP_DEPTH`` (8) requests outstanding and accepts every response.
+
+3.7 Growth lanes
+~~~~~~~~~~~~~~~~
+
+``cq_grow`` runs ``GROW_LANES`` (4) lanes. Each lane has its own root table
+port and graph query port and sends at most one edge token per cycle to the
+support table. The boundary FIFO hands out up to four vertices per cycle.
+Every popped group is sorted, so lane 0 takes the lowest address, and a
+group is handed over only when every lane it needs can take its vertex.
+The defect load deals defects to the lanes in turn, and the union phase
+hands out up to four fusion events per cycle in store order. Collectors put
+the survivors of each group and the joined members of each event group back
+into that order before they re-enter the boundary FIFO. The fusion store
+takes the events of one cycle together, in lane order, or drops them
+together and flags the pass for the recovery scan.
+
+The support table has 16 banks with one read and one write port each.
+Spatial edges use banks 0 to 7 and time edges banks 8 to 15. Within its
+group an edge has the index ``x`` (the edge address, less
+``SPATIAL_EDGES`` for a time edge) and sits at word ``x >> 3`` of bank
+``(x + S*(x >> 3)) mod 8``. The stride ``S`` is the smallest odd value,
+chosen at elaboration, for which the four spatial edges of a plaquette
+(index offsets 0, 1, ``MAX_DISTANCE`` and ``MAX_DISTANCE + 1``) and the two
+time edges of a vertex (``STAB_MAX`` apart) never share a bank. Both strides
+are 1 at ``MAX_DISTANCE`` 17 and 5. The present local edges of every
+vertex therefore fall in distinct banks, and a lookup reads all six in one
+cycle.
+
+Bank conflicts between lanes are resolved as follows. In each cycle the
+tokens that read a bank are granted unless a lower lane with a valid read
+token names the same bank. A token that is not granted is held unchanged
+and tries again in the next cycle. The two ends of one edge always meet on
+one bank, so they are applied as two half-steps in consecutive grants, the
+lower lane first. A token of an inactive vertex reads no bank and is never
+held. Every bank is a read-modify-write pipeline that forwards its last
+three writes to a read of the same word, so a grant in every cycle is safe.
+
+3.8 Corrections, carries and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cq_correction_if`` carries the spatial frame toggles of commit layers
@@ -235,7 +301,7 @@ commit layers before ``done``, and returns to 0 after ``done``.
 ``cq_carry_if`` carries carried positions to ``cq_window``, all of them
 before ``done``.
 
-3.8 Commit and records
+3.9 Commit and records
 ~~~~~~~~~~~~~~~~~~~~~~
 
 When ``cq_window`` dispatches a decode, it first sends the round
@@ -251,8 +317,8 @@ every record of the older buffer. ``cq_record_if`` presents the header of
 each released record and then its record image, beat by beat, with the
 header bits zero. ``cq_egress`` merges the header into beat 0.
 
-3.9 Status and registers
-~~~~~~~~~~~~~~~~~~~~~~~~
+3.10 Status and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cq_status_if`` carries one-cycle event pulses from ``cq_ingress``,
 ``cq_cfg`` and ``cq_egress`` and the free-running cycle count from

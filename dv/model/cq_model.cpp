@@ -17,7 +17,7 @@ namespace {
 constexpr uint32_t ID_VALUE    = 0x43514543u;
 constexpr int      POOL_DEPTH  = 64;
 constexpr int      DESC_DEPTH  = 80;
-constexpr int      GROW_LANES  = 1;
+constexpr int      GROW_LANES  = 4;
 constexpr int      VALIDATE_CYCLES = 4;
 
 constexpr uint32_t REG_ID            = 0x000;

@@ -98,7 +98,7 @@ module cq_grow_check
   localparam logic [3:0] StateUnion = 4'd6;
   localparam logic [3:0] StateScan = 4'd7;
   localparam int RingDepth = 8;
-  localparam int SupportLatency = 3;
+  localparam int SupportLatency = 4;
   localparam int StallLimit = 512;
 
   default clocking @(posedge clk);

@@ -43,8 +43,8 @@ module cq_grow
   localparam int BoundaryCountWidth = $clog2(VERTEX_MAX + 1);
   localparam int EventCountWidth = $clog2(EVENT_DEPTH + 1);
 
-  // Covers the tokens of four cycles from every lane, all of which may still
-  // push an event after the credit was given
+  // A token granted in the scan pushes its event four cycles later, so the
+  // credit keeps room for five cycles of tokens from every lane
   localparam int ScanReserve = 5 * GROW_LANES;
 
   typedef logic [LaneWidth-1:0] lane_t;

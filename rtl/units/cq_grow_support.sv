@@ -231,7 +231,8 @@ module cq_grow_support
   always_comb begin
     busy = 1'b0;
     for (int lane = 0; lane < GROW_LANES; lane++) begin
-      busy = busy || lane_stage0[lane].valid || lane_stage1[lane].valid || lane_stage2[lane].valid;
+      busy = busy || lane_stage0[lane].valid || lane_stage1[lane].valid || lane_stage2[lane].valid
+          || result_valid[lane];
     end
   end
 
@@ -481,14 +482,26 @@ module cq_grow_support
       end
     end
 
-    assign result_valid[lane]    = current.valid;
-    assign result_last[lane]     = current.last;
-    assign result_keep[lane]     = keep_acc[lane] || keep_now;
-    assign result_vertex[lane]   = current.vertex;
-    assign result_event[lane]    = current.valid && current.read && (current.scan ? fresh : filled);
-    assign result_boundary[lane] = current.boundary;
-    assign result_neighbor[lane] = current.neighbor;
-    assign result_index[lane]    = current.index;
+    // Results leave from flops, because the fusion store and the collectors
+    // add their own push logic behind them
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        result_valid[lane] <= 1'b0;
+        result_event[lane] <= 1'b0;
+      end else begin
+        result_valid[lane] <= current.valid;
+        result_event[lane] <= current.valid && current.read && (current.scan ? fresh : filled);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      result_last[lane]     <= current.last;
+      result_keep[lane]     <= keep_acc[lane] || keep_now;
+      result_vertex[lane]   <= current.vertex;
+      result_boundary[lane] <= current.boundary;
+      result_neighbor[lane] <= current.neighbor;
+      result_index[lane]    <= current.index;
+    end
   end
 
   // ===========================================================================

@@ -228,4 +228,60 @@ module engine_wrap
   assign uf_peel_fire     = peel_fire_g[graph_select];
   assign init_done        = &init_done_g;
 
+  // ---------------------------------------------------------------------------
+  // Support table load
+  // ---------------------------------------------------------------------------
+  // Counted over both graphs to the end of the test and printed when the
+  // testbench closes the model
+  localparam logic [3:0] GrowStateSweep = 4'd0;
+  localparam logic [3:0] GrowStatePass = 4'd5;
+
+  longint unsigned pass_cycles  [GRAPHS];
+  longint unsigned token_cycles [GRAPHS];
+  longint unsigned edge_updates [GRAPHS];
+  longint unsigned bank_waits   [GRAPHS];
+  longint unsigned sweep_cycles [GRAPHS];
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_load
+    logic [GROW_LANES-1:0] reads;
+    logic [GROW_LANES-1:0] granted;
+
+    assign reads   = g_engine[g].u_grow.token_valid & g_engine[g].u_grow.token_read;
+    assign granted = reads & g_engine[g].u_grow.token_ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pass_cycles[g]  <= 0;
+        token_cycles[g] <= 0;
+        edge_updates[g] <= 0;
+        bank_waits[g]   <= 0;
+        sweep_cycles[g] <= 0;
+      end else begin
+        if (g_engine[g].u_grow.state == GrowStateSweep) sweep_cycles[g] <= sweep_cycles[g] + 1;
+        if (g_engine[g].u_grow.state == GrowStatePass) pass_cycles[g] <= pass_cycles[g] + 1;
+        if (reads != '0) token_cycles[g] <= token_cycles[g] + 1;
+        edge_updates[g] <= edge_updates[g] + longint'($countones(granted));
+        if (g_engine[g].u_grow.scan_credit) begin
+          bank_waits[g] <= bank_waits[g] + longint'($countones(reads & ~granted));
+        end
+      end
+    end
+  end
+
+  final begin
+    longint unsigned passes;
+    longint unsigned reading;
+    longint unsigned updates;
+    longint unsigned waits;
+    passes  = pass_cycles[0] + pass_cycles[1];
+    reading = token_cycles[0] + token_cycles[1];
+    updates = edge_updates[0] + edge_updates[1];
+    waits   = bank_waits[0] + bank_waits[1];
+    if (passes != 0 && reading != 0) begin
+      $display("  support: sweep %0d cycles, %0d edge updates, %.2f per pass cycle, %.2f per cycle with a read, %0d bank waits",
+               sweep_cycles[0], updates, real'(updates) / real'(passes),
+               real'(updates) / real'(reading), waits);
+    end
+  end
+
 endmodule
