@@ -335,3 +335,34 @@ macros of at most 1,024 words and build arrays of at most 4,096 bits from
 flops. Per-decode state is made valid by generation tags, never by sweeping
 a RAM, and every RAM whose contents steer control is swept once after
 reset.
+
+The memories of one ``cq_grow`` are listed below for ``MAX_DISTANCE`` 17.
+The FIFOs and the fusion store are split into four parts that are filled
+and emptied in turn, so that four entries can move per cycle.
+
+.. list-table:: Memories of cq_grow at MAX_DISTANCE 17
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Word
+   * - support table, spatial edges
+     - 8 banks of 1,229 words
+     - 22 bits: tag 9, full step 8, full 1, support 4
+   * - support table, time edges
+     - 8 banks of 612 words
+     - 22 bits
+   * - boundary FIFO
+     - 4 parts of 1,224 words
+     - one vertex (``cq_vertex_t``, 28 bits)
+   * - fusion store
+     - 4 parts of ``EVENT_DEPTH/4`` (128) words
+     - one event, 60 bits
+
+After reset the support table clears word ``k`` of all 16 banks in cycle
+``k``, so its sweep takes 1,229 cycles at ``MAX_DISTANCE`` 17 and 32 at
+``MAX_DISTANCE`` 5. ``cq_grow`` is ready for its first decode 1,230 cycles
+after reset, which is less than 13 rounds of 96 cycles, so a stream started
+in the first cycle after reset finds the 64-round event pool far from full.
+Between decodes the scrub rewrites stale words with the same parallel walk,
+one lap per 1,229 idle cycles.

@@ -106,6 +106,18 @@ module cq_grow_check
 
   default disable iff (!rst_n);
 
+  // Properties that look back in time wait until the history holds only
+  // cycles after reset
+  logic [2:0] since_reset;
+  logic       settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (!settled) since_reset <= since_reset + 1'b1;
+  end
+
+  assign settled = (int'(since_reset) >= SupportLatency);
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
@@ -129,7 +141,9 @@ module cq_grow_check
   else $error("edge lookup refused while idle");
 
   lookup_latency :
-  assert property (lookup_rsp_valid == $past(lookup_valid && lookup_ready, EDGE_LOOKUP_LATENCY))
+  assert property (settled |-> lookup_rsp_valid == $past(
+      lookup_valid && lookup_ready, EDGE_LOOKUP_LATENCY
+  ))
   else $error("edge lookup not answered exactly %0d cycles later", EDGE_LOOKUP_LATENCY);
 
   for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
@@ -194,13 +208,13 @@ module cq_grow_check
 
     // Every granted token comes back, in order, after the fixed latency
     token_returns :
-    assert property (result_valid[lane] == $past(
+    assert property (settled |-> result_valid[lane] == $past(
         token_valid[lane] && token_ready[lane], SupportLatency
     ))
     else $error("lane %0d token lost or invented in the support table", lane);
 
     token_vertex_returns :
-    assert property (result_valid[lane] |-> result_vertex[lane] == $past(
+    assert property (settled && result_valid[lane] |-> result_vertex[lane] == $past(
         token_vertex[lane], SupportLatency
     ) && result_last[lane] == $past(
         token_last[lane], SupportLatency

@@ -241,6 +241,7 @@ module engine_wrap
   longint unsigned edge_updates [GRAPHS];
   longint unsigned bank_waits   [GRAPHS];
   longint unsigned sweep_cycles [GRAPHS];
+  longint unsigned phase_cycles [GRAPHS][9];
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_load
     logic [GROW_LANES-1:0] reads;
@@ -256,7 +257,11 @@ module engine_wrap
         edge_updates[g] <= 0;
         bank_waits[g]   <= 0;
         sweep_cycles[g] <= 0;
+        for (int phase = 0; phase < 9; phase++) phase_cycles[g][phase] <= 0;
       end else begin
+        if (g_engine[g].u_grow.state < 4'd9) begin
+          phase_cycles[g][g_engine[g].u_grow.state] <= phase_cycles[g][g_engine[g].u_grow.state] + 1;
+        end
         if (g_engine[g].u_grow.state == GrowStateSweep) sweep_cycles[g] <= sweep_cycles[g] + 1;
         if (g_engine[g].u_grow.state == GrowStatePass) pass_cycles[g] <= pass_cycles[g] + 1;
         if (reads != '0) token_cycles[g] <= token_cycles[g] + 1;
@@ -281,6 +286,10 @@ module engine_wrap
       $display("  support: sweep %0d cycles, %0d edge updates, %.2f per pass cycle, %.2f per cycle with a read, %0d bank waits",
                sweep_cycles[0], updates, real'(updates) / real'(passes),
                real'(updates) / real'(reading), waits);
+      $display("  grow phases: load %0d, check %0d, pass %0d, union %0d, scan %0d cycles",
+               phase_cycles[0][3] + phase_cycles[1][3], phase_cycles[0][4] + phase_cycles[1][4],
+               phase_cycles[0][5] + phase_cycles[1][5], phase_cycles[0][6] + phase_cycles[1][6],
+               phase_cycles[0][7] + phase_cycles[1][7]);
     end
   end
 
