@@ -271,8 +271,9 @@ The cover points are ``cover property`` statements of the checker
 ``cq_cover_points`` (``rtl/check/cq_cover_points.sv``). In the coverage
 builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
-unit boundaries only, apart from the phase register and fusion queue
-handshake of ``cq_grow``. The cover points are listed below.
+unit boundaries only, apart from the phase register, fusion queue
+handshake, edge tokens and popped groups of ``cq_grow``. The cover points
+are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -280,6 +281,25 @@ handshake of ``cq_grow``. The cover points are listed below.
 
    * - Cover point
      - Hit when
+   * - ``cover_grow_bank_shared``
+     - Two lanes of one graph present reads of different edges on one
+       support bank in the same cycle.
+   * - ``cover_grow_edge_both_ends``
+     - Two lanes present the two ends of one edge in the same cycle.
+   * - ``cover_grow_group_neighbors``
+     - A group handed to the lanes holds two vertices joined by an edge.
+   * - ``cover_grow_group_of_four``
+     - A group of four vertices is handed to the lanes.
+   * - ``cover_grow_queries_all_lanes``
+     - All four lanes query the decoding graph in the same cycle.
+   * - ``cover_grow_events_all_lanes``
+     - All four lanes push a fusion event in the same cycle.
+   * - ``cover_grow_scan_waits_for_room``
+     - A recovery scan holds its edge tokens until the fusion store has
+       room.
+   * - ``cover_grow_overflow_recovered``
+     - A recovery scan that followed a fusion store overflow ends and growth
+       returns to the union phase.
    * - ``cover_window_normal``
      - A normal window is streamed to growth.
    * - ``cover_window_final_closure``

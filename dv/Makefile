@@ -15,7 +15,7 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
                          $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
-UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Makefile unit/common/Makefile))
+UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Makefile unit/support/Makefile unit/common/Makefile))
 
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 

@@ -195,8 +195,12 @@ module cq_grow
   // Vertex dispatch
   // ===========================================================================
 
-  // Popped vertices wait one cycle as they came and one cycle sorted, so the
-  // sort network has a stage of its own
+  // Popped groups wait in a two-entry buffer, so the pop depends on its
+  // registered count only and not on the lanes. The sort network has a stage
+  // of its own behind it.
+  localparam int GroupWidth = GROW_LANES + GROW_LANES * $bits(cq_vertex_t);
+  localparam int LinkWidth = GROW_LANES + GROW_LANES * $bits(event_t);
+
   vertex_group_t                  popped;
   vertex_group_t                  sorted;
   cq_vertex_t    [GROW_LANES-1:0] sort_vertex;
@@ -205,9 +209,15 @@ module cq_grow
   logic                           dispatch_ok;
   logic                           dispatch_fire;
   logic                           sorted_free;
-  logic                           popped_move;
-  logic                           popped_free;
+  logic                           popped_room;
   tally_t                         pop_tally;
+
+  // The buffers below are bounded by their own push_ready, and their counts
+  // are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [           1:0] popped_count;
+  logic          [           1:0] linking_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign take_limit = (state == ST_PASS) ? pass_remaining
       : ((state == ST_SCAN) ? scan_remaining : '0);
@@ -215,17 +225,30 @@ module cq_grow
   assign dispatch_ok = ((lane_pop_ready & vertex_room & sorted.lanes) == sorted.lanes);
   assign dispatch_fire = sorted.valid && dispatch_ok;
   assign sorted_free = !sorted.valid || dispatch_fire;
-  assign popped_move = popped.valid && sorted_free;
-  assign popped_free = !popped.valid || popped_move;
 
   always_comb begin
     for (int lane = 0; lane < GROW_LANES; lane++) begin
-      boundary_pop_ready[lane] = popped_free && boundary_pop_valid[lane]
+      boundary_pop_ready[lane] = popped_room && boundary_pop_valid[lane]
           && (take_limit > vertex_count_t'(lane));
     end
   end
 
   assign pop_tally = tally(boundary_pop_ready);
+
+  cq_fifo #(
+      .WIDTH(GroupWidth),
+      .DEPTH(2)
+  ) u_popped (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pop_tally != '0),
+      .push_ready(popped_room),
+      .push_data ({boundary_pop_ready, boundary_pop_data}),
+      .pop_valid (popped.valid),
+      .pop_ready (sorted_free),
+      .pop_data  ({popped.lanes, popped.vertex}),
+      .count     (popped_count)
+  );
 
   // Optimal network for four keys, an empty slot sorting last
   always_comb begin
@@ -252,20 +275,14 @@ module cq_grow
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || decode_begin) begin
-      popped.valid <= 1'b0;
+    if (!rst_n) begin
       sorted.valid <= 1'b0;
-    end else begin
-      if (popped_free) popped.valid <= (pop_tally != '0);
-      if (sorted_free) sorted.valid <= popped_move;
+    end else if (sorted_free) begin
+      sorted.valid <= popped.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (popped_free) begin
-      popped.lanes  <= boundary_pop_ready;
-      popped.vertex <= boundary_pop_data;
-    end
     if (sorted_free) begin
       sorted.lanes  <= popped.lanes;
       sorted.vertex <= sort_vertex;
@@ -282,28 +299,27 @@ module cq_grow
   logic         [GROW_LANES-1:0] join_room;
   logic                          link_phase;
   logic                          link_fire;
-  logic                          linking_free;
+  logic                          linking_room;
 
   assign link_phase = (state == ST_UNION) || (state == ST_SCAN);
   assign link_fire = linking.valid
       && ((lane_link_ready & join_room & linking.lanes) == linking.lanes);
-  assign linking_free = !linking.valid || link_fire;
-  assign event_pop_ready = (link_phase && linking_free) ? event_pop_valid : '0;
+  assign event_pop_ready = (link_phase && linking_room) ? event_pop_valid : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      linking.valid <= 1'b0;
-    end else if (linking_free) begin
-      linking.valid <= (event_pop_ready != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (linking_free) begin
-      linking.lanes  <= event_pop_ready;
-      linking.events <= event_pop_data;
-    end
-  end
+  cq_fifo #(
+      .WIDTH(LinkWidth),
+      .DEPTH(2)
+  ) u_linking (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(event_pop_ready != '0),
+      .push_ready(linking_room),
+      .push_data ({event_pop_ready, event_pop_data}),
+      .pop_valid (linking.valid),
+      .pop_ready (link_fire),
+      .pop_data  ({linking.lanes, linking.events}),
+      .count     (linking_count)
+  );
 
   assign lane_link_valid = link_fire ? linking.lanes : '0;
 
