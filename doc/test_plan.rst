@@ -19,7 +19,7 @@ error after each final readout.
 -------------
 
 The testbenches are listed below. All of them are C++ Verilator benches
-except the one for the shared blocks.
+except those for the shared blocks and the support table.
 
 .. list-table:: Testbenches
    :header-rows: 1
@@ -44,6 +44,11 @@ except the one for the shared blocks.
      - 17
      - random request mixes on the lane and peel ports, compared with a
        root table model, and request rates
+   * - ``dv/unit/support``
+     - ``cq_grow_support``
+     - 17
+     - SystemVerilog bench, random edge tokens on four lanes within a small
+       edge window and six-slot lookups, compared with a reference array
    * - ``dv/unit/common``
      - ``cq_fifo``, ``cq_sram_1p``, ``cq_sram_2p``
      - none
@@ -218,6 +223,23 @@ The root table tests are listed below.
      - 70,000 decodes, enough to wrap any generation tag of up to 16 bits.
    * - ``uf_rate_d3``, ``_d5``, ``_d17``
      - Requests per cycle at full offered load.
+
+2.4 Support table tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The support table test is listed below.
+
+.. list-table:: Support table tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - ``support_random``
+     - Six decodes of four growth steps. Four lanes offer tokens every
+       cycle on a window of 48 edges, so bank conflicts and both ends of one
+       edge meet often. Grants, fusion events and keep bits are checked per
+       lane, and 300 lookups per decode run beside the scrub.
 
 3 Measurement Targets
 ---------------------

@@ -96,6 +96,12 @@ module uf_wrap
   assign uf_if.decode_start      = decode_start;
   assign uf_if.lane_valid[0]     = lane_valid;
   assign uf_if.lane_req[0]       = lane_req;
+
+  // The bench drives lane 0 only, so the other grow lanes stay idle
+  for (genvar lane = 1; lane < GROW_LANES; lane++) begin : g_idle_lane
+    assign uf_if.lane_valid[lane] = 1'b0;
+    assign uf_if.lane_req[lane]   = '0;
+  end
   assign uf_if.peel_valid        = peel_valid;
   assign uf_if.peel_vertex.layer = peel_layer;
   assign uf_if.peel_vertex.row   = peel_row;
