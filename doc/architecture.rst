@@ -282,14 +282,11 @@ are 1 at ``MAX_DISTANCE`` 17 and 5. The present local edges of every
 vertex therefore fall in distinct banks, and a lookup reads all six in one
 cycle.
 
-Bank conflicts between lanes are resolved as follows. In each cycle the
-tokens that read a bank are granted unless a lower lane with a valid read
-token names the same bank. A token that is not granted is held unchanged
-and tries again in the next cycle. The two ends of one edge always meet on
-one bank, so they are applied as two half-steps in consecutive grants, the
-lower lane first. A token of an inactive vertex reads no bank and is never
-held. Every bank is a read-modify-write pipeline that forwards its last
-three writes to a read of the same word, so a grant in every cycle is safe.
+Lanes that meet on one bank are served in the order given by the internal
+ordering rules of Decoding Algorithm (section 3.4), and a held token
+stays unchanged until it is granted. Every bank is a read-modify-write
+pipeline that forwards its last three writes to a read of the same word,
+so one grant per bank and cycle is safe.
 
 3.8 Corrections, carries and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
