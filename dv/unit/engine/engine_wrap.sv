@@ -236,12 +236,12 @@ module engine_wrap
   localparam logic [3:0] GrowStateSweep = 4'd0;
   localparam logic [3:0] GrowStatePass = 4'd5;
 
-  longint unsigned pass_cycles  [GRAPHS];
-  longint unsigned token_cycles [GRAPHS];
-  longint unsigned edge_updates [GRAPHS];
-  longint unsigned bank_waits   [GRAPHS];
-  longint unsigned sweep_cycles [GRAPHS];
-  longint unsigned phase_cycles [GRAPHS][9];
+  longint unsigned pass_cycles [GRAPHS];
+  longint unsigned token_cycles[GRAPHS];
+  longint unsigned edge_updates[GRAPHS];
+  longint unsigned bank_waits  [GRAPHS];
+  longint unsigned sweep_cycles[GRAPHS];
+  longint unsigned phase_cycles[GRAPHS] [9];
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_load
     logic [GROW_LANES-1:0] reads;
@@ -283,9 +283,10 @@ module engine_wrap
     updates = edge_updates[0] + edge_updates[1];
     waits   = bank_waits[0] + bank_waits[1];
     if (passes != 0 && reading != 0) begin
-      $display("  support: sweep %0d cycles, %0d edge updates, %.2f per pass cycle, %.2f per cycle with a read, %0d bank waits",
-               sweep_cycles[0], updates, real'(updates) / real'(passes),
-               real'(updates) / real'(reading), waits);
+      $display(
+          "  support: sweep %0d cycles, %0d edge updates, %.2f per pass cycle, %.2f per cycle with a read, %0d bank waits",
+          sweep_cycles[0], updates, real'(updates) / real'(passes),
+          real'(updates) / real'(reading), waits);
       $display("  grow phases: load %0d, check %0d, pass %0d, union %0d, scan %0d cycles",
                phase_cycles[0][3] + phase_cycles[1][3], phase_cycles[0][4] + phase_cycles[1][4],
                phase_cycles[0][5] + phase_cycles[1][5], phase_cycles[0][6] + phase_cycles[1][6],
