@@ -84,13 +84,13 @@ module cq_grow_support
   } op_e;
 
   typedef struct packed {
-    logic                valid;
-    op_e                 op;
-    lane_t               lane;
-    logic                scan;
-    logic                dead;
-    logic [WEIGHT_W-1:0] weight;
-    cq_support_word_t    word;
+    logic                  valid;
+    op_e                   op;
+    logic [GROW_LANES-1:0] lane;
+    logic                  scan;
+    logic                  dead;
+    logic [WEIGHT_W-1:0]   weight;
+    cq_support_word_t      word;
   } bank_stage_t;
 
   typedef struct packed {
@@ -270,13 +270,13 @@ module cq_grow_support
   // Banks
   // ===========================================================================
 
-  logic [SUPPORT_BANKS-1:0]                bank_token;
-  logic [SUPPORT_BANKS-1:0][LaneWidth-1:0] bank_lane;
-  logic [SUPPORT_BANKS-1:0]                bank_lookup;
-  logic [SUPPORT_BANKS-1:0]                bank_full;
-  logic [SUPPORT_BANKS-1:0]                bank_fresh;
-  logic [SUPPORT_BANKS-1:0]                bank_filled;
-  logic [SUPPORT_BANKS-1:0]                bank_scrubbing;
+  logic [SUPPORT_BANKS-1:0]                 bank_token;
+  logic [SUPPORT_BANKS-1:0][GROW_LANES-1:0] bank_lane;
+  logic [SUPPORT_BANKS-1:0]                 bank_lookup;
+  logic [SUPPORT_BANKS-1:0]                 bank_full;
+  logic [SUPPORT_BANKS-1:0]                 bank_fresh;
+  logic [SUPPORT_BANKS-1:0]                 bank_filled;
+  logic [SUPPORT_BANKS-1:0]                 bank_scrubbing;
 
   for (genvar bank = 0; bank < SUPPORT_BANKS; bank++) begin : g_bank
     localparam bit TimeBank = (bank >= SUPPORT_GROUP_BANKS);
@@ -290,7 +290,7 @@ module cq_grow_support
     write_t                       write_next;
     write_t                       write_q;
     forward_t                     forward1_q;
-    forward_t                     forward2_q;
+    entry_t                       forward2_data_q;
     logic        [EntryWidth-1:0] read_data;
     logic                         scrub_here;
 
@@ -305,7 +305,7 @@ module cq_grow_support
         if (grant[lane] && token_read[lane] && token_bank[lane] == SUPPORT_BANK_W'(bank)) begin
           stage_next.valid  = 1'b1;
           stage_next.op     = OP_TOKEN;
-          stage_next.lane   = lane_t'(lane);
+          stage_next.lane   = GROW_LANES'(1) << lane;
           stage_next.scan   = token_scan;
           stage_next.dead   = token_dead[lane];
           stage_next.weight = token_weight[lane];
@@ -372,12 +372,30 @@ module cq_grow_support
     logic                   scrub_write;
 
     // The three updates before this one may not have reached the RAM when this
-    // word was read, so the newest matching one replaces the read data.
+    // word was read, so the newest matching one replaces the read data. The
+    // word matches are taken one stage early, against the writes as they will
+    // stand when this word reaches stage 2.
+    logic                   hit_write_q;
+    logic                   hit_forward1_q;
+    logic                   hit_forward2_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hit_write_q    <= 1'b0;
+        hit_forward1_q <= 1'b0;
+        hit_forward2_q <= 1'b0;
+      end else begin
+        hit_write_q    <= stage2.valid && stage2.word == stage1.word;
+        hit_forward1_q <= write_q.grow && write_q.word == stage1.word;
+        hit_forward2_q <= forward1_q.valid && forward1_q.word == stage1.word;
+      end
+    end
+
     always_comb begin
       entry = entry_t'(read_data);
-      if (forward2_q.valid && forward2_q.word == stage2.word) entry = forward2_q.data;
-      if (forward1_q.valid && forward1_q.word == stage2.word) entry = forward1_q.data;
-      if (write_q.grow && write_q.word == stage2.word) entry = write_q.data;
+      if (hit_forward2_q) entry = forward2_data_q;
+      if (hit_forward1_q) entry = forward1_q.data;
+      if (hit_write_q && write_q.grow) entry = write_q.data;
     end
 
     assign entry_valid  = (entry.tag == gen);
@@ -415,13 +433,13 @@ module cq_grow_support
       if (!rst_n) begin
         write_q    <= '0;
         forward1_q <= '0;
-        forward2_q <= '0;
+        forward2_data_q <= '0;
       end else begin
         write_q          <= write_next;
         forward1_q.valid <= write_q.grow;
         forward1_q.word  <= write_q.word;
         forward1_q.data  <= write_q.data;
-        forward2_q       <= forward1_q;
+        forward2_data_q  <= forward1_q.data;
       end
     end
 
@@ -453,16 +471,18 @@ module cq_grow_support
 
     assign current = lane_stage2[lane];
 
+    // At most one bank answers a lane in a cycle, so the answers are ORed
+    // rather than chained through a priority mux
     always_comb begin
       full   = 1'b0;
       fresh  = 1'b0;
       filled = 1'b0;
       for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
-        if (bank_token[bank] && bank_lane[bank] == lane_t'(lane)) begin
-          full   = bank_full[bank];
-          fresh  = bank_fresh[bank];
-          filled = bank_filled[bank];
-        end
+        logic hit;
+        hit    = bank_token[bank] && bank_lane[bank][lane];
+        full   = full || (hit && bank_full[bank]);
+        fresh  = fresh || (hit && bank_fresh[bank]);
+        filled = filled || (hit && bank_filled[bank]);
       end
     end
 
@@ -514,10 +534,9 @@ module cq_grow_support
     for (int slot = 0; slot < LOCAL_EDGES; slot++) begin
       lookup_rsp_full[slot] = 1'b0;
       for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
-        if (lookup_stage2.present[slot] && lookup_stage2.bank[slot] == SUPPORT_BANK_W'(bank)
-            && bank_lookup[bank]) begin
-          lookup_rsp_full[slot] = bank_full[bank];
-        end
+        lookup_rsp_full[slot] = lookup_rsp_full[slot] || (lookup_stage2.present[slot]
+            && lookup_stage2.bank[slot] == SUPPORT_BANK_W'(bank) && bank_lookup[bank]
+            && bank_full[bank]);
       end
     end
   end
