@@ -19,7 +19,7 @@ error after each final readout.
 -------------
 
 The testbenches are listed below. All of them are C++ Verilator benches
-except the one for the shared blocks.
+except those for the shared blocks and the support table.
 
 .. list-table:: Testbenches
    :header-rows: 1
@@ -44,6 +44,11 @@ except the one for the shared blocks.
      - 17
      - random request mixes on the lane and peel ports, compared with a
        root table model, and request rates
+   * - ``dv/unit/support``
+     - ``cq_grow_support``
+     - 17
+     - SystemVerilog bench, random edge tokens on four lanes within a small
+       edge window and six-slot lookups, compared with a reference array
    * - ``dv/unit/common``
      - ``cq_fifo``, ``cq_sram_1p``, ``cq_sram_2p``
      - none
@@ -255,6 +260,23 @@ The root table tests are listed below.
    * - ``uf_rate_d3``, ``_d5``, ``_d17``
      - Requests per cycle at full offered load.
 
+2.4 Support table tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The support table test is listed below.
+
+.. list-table:: Support table tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - ``support_random``
+     - Six decodes of four growth steps. Four lanes offer tokens every
+       cycle on a window of 48 edges, so bank conflicts and both ends of one
+       edge meet often. Grants, fusion events and keep bits are checked per
+       lane, and 300 lookups per decode run beside the scrub.
+
 3 Measurement Targets
 ---------------------
 
@@ -339,8 +361,9 @@ The cover points are ``cover property`` statements of the checker
 ``cq_cover_points`` (``rtl/check/cq_cover_points.sv``). In the coverage
 builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
-unit boundaries only, apart from the phase register and fusion queue
-handshake of ``cq_grow`` and the tree slots of ``cq_peel``. The cover points are listed below.
+unit boundaries only, apart from the phase register, fusion queue
+handshake, edge tokens and popped groups of ``cq_grow`` and the tree slots
+of ``cq_peel``. The cover points are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -348,6 +371,25 @@ handshake of ``cq_grow`` and the tree slots of ``cq_peel``. The cover points are
 
    * - Cover point
      - Hit when
+   * - ``cover_grow_bank_shared``
+     - Two lanes of one graph present reads of different edges on one
+       support bank in the same cycle.
+   * - ``cover_grow_edge_both_ends``
+     - Two lanes present the two ends of one edge in the same cycle.
+   * - ``cover_grow_group_neighbors``
+     - A group handed to the lanes holds two vertices joined by an edge.
+   * - ``cover_grow_group_of_four``
+     - A group of four vertices is handed to the lanes.
+   * - ``cover_grow_queries_all_lanes``
+     - All four lanes query the decoding graph in the same cycle.
+   * - ``cover_grow_events_all_lanes``
+     - All four lanes push a fusion event in the same cycle.
+   * - ``cover_grow_scan_waits_for_room``
+     - A recovery scan holds its edge tokens until the fusion store has
+       room.
+   * - ``cover_grow_overflow_recovered``
+     - A recovery scan that followed a fusion store overflow ends and growth
+       returns to the union phase.
    * - ``cover_window_normal``
      - A normal window is streamed to growth.
    * - ``cover_window_final_closure``

@@ -58,7 +58,17 @@ bind engine_wrap cq_cover_points u_cover_points (
     .peel_retire     ({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
     .peel_retire_slot({g_engine[1].u_peel.retire_slot, g_engine[0].u_peel.retire_slot}),
     .lookup_accept   ({g_engine[1].u_peel.lookup_accept, g_engine[0].u_peel.lookup_accept}),
-    .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid})
+    .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid}),
+    .grow_token_valid ({g_engine[1].u_grow.token_valid, g_engine[0].u_grow.token_valid}),
+    .grow_token_read  ({g_engine[1].u_grow.token_read, g_engine[0].u_grow.token_read}),
+    .grow_token_bank  ({g_engine[1].u_grow.token_bank, g_engine[0].u_grow.token_bank}),
+    .grow_token_word  ({g_engine[1].u_grow.token_word, g_engine[0].u_grow.token_word}),
+    .grow_token_enable({g_engine[1].u_grow.scan_credit, g_engine[0].u_grow.scan_credit}),
+    .grow_group_fire  ({g_engine[1].u_grow.dispatch_fire, g_engine[0].u_grow.dispatch_fire}),
+    .grow_group_lanes ({g_engine[1].u_grow.sorted.lanes, g_engine[0].u_grow.sorted.lanes}),
+    .grow_group_vertex({g_engine[1].u_grow.sorted.vertex, g_engine[0].u_grow.sorted.vertex}),
+    .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
+    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes})
 );
 
 // The uf bench drives one root table as graph 0
@@ -116,5 +126,15 @@ bind uf_wrap cq_cover_points u_cover_points (
     .peel_retire     ('0),
     .peel_retire_slot('0),
     .lookup_accept   ('0),
-    .lookup_rsp_valid('0)
+    .lookup_rsp_valid('0),
+    .grow_token_valid ('0),
+    .grow_token_read  ('0),
+    .grow_token_bank  ('0),
+    .grow_token_word  ('0),
+    .grow_token_enable('0),
+    .grow_group_fire  ('0),
+    .grow_group_lanes ('0),
+    .grow_group_vertex('0),
+    .grow_query_valid ('0),
+    .grow_event_lanes ('0)
 );
