@@ -5,6 +5,49 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# =============================================================================
+# Input to output paths
+# =============================================================================
+
+# Every port path must pass a register. They are searched before rst_n is
+# cut below, so that a reset gating an output is found as well. The clock
+# port is left out because it would start every register path.
+set port_limit 10000
+set port_ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
+                 -unconstrained -path_delay max -sort_by_slack -unique_paths_to_endpoint \
+                 -group_path_count $port_limit -endpoint_path_count $port_limit]
+set port_count [llength $port_ends]
+set port_text  "$port_count"
+if {$port_count >= $port_limit} {
+  set port_text "at least $port_count"
+}
+
+# Port pairs are counted one input at a time, because the path list above
+# is cut at the limit. This only runs when the check already fails.
+set port_pairs {}
+if {$port_count > 0} {
+  set outputs [all_outputs]
+  foreach input [all_inputs -no_clocks] {
+    foreach path_end [find_timing_paths -from $input -to $outputs -unconstrained \
+                        -path_delay max -group_path_count [llength $outputs] \
+                        -endpoint_path_count 1] {
+      lappend port_pairs "[get_full_name $input] [get_full_name [$path_end pin]]"
+    }
+  }
+}
+
+set port_file $::env(REPORTS_DIR)/sta_ports.txt
+set ports     [open $port_file w]
+puts $ports "$port_text input to output paths over [llength $port_pairs] port pairs"
+foreach pair [lsort -dictionary $port_pairs] {
+  puts $ports $pair
+}
+close $ports
+if {$port_count > 0} {
+  report_checks -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
+    -path_delay max -fields {fanout} -digits 3 -group_path_count 20 >> $port_file
+}
+
 # The synchronous reset reaches every control flop through one net that is
 # buffered only at placement. Its unbuffered load gives a slew no real tree
 # has, so the port is left out of timing here and timed after placement.
@@ -331,6 +374,7 @@ foreach scene $scenes {
   puts $summary "Hold, $scene corner: $hold_at_macros($scene) of the $hold_failing($scene)\
                  failing endpoints are SRAM macro inputs."
 }
+puts $summary "Paths from an input port to an output port: $port_text."
 puts $summary "Cells: $synthesized_cells as synthesized, $unbuffered_cells without\
                synthesis buffers, $buffered_cells after fanout buffering."
 puts $summary [format "Area after fanout buffering: %.0f um2 of standard cells,\
@@ -390,4 +434,10 @@ foreach scene $scenes {
     report_path $scene max {*}$pins $detail
   }
   report_path $scene min {*}$hold_pins($scene) $detail
+}
+
+# The port check fails the run only now, so that every report is written
+if {$port_count > 0} {
+  puts "Error: $port_text paths from an input port to an output port, see $port_file"
+  exit 1
 }
