@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 # does not depend on how the unit is split into files.
 SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_pkg.sv \
-           $(wildcard $(ROOT)/rtl/units/cq_uf_pkg.sv) \
+           $(wildcard $(ROOT)/rtl/units/*_pkg.sv) \
            $(ROOT)/rtl/if/cq_uf_if.sv \
            $(ROOT)/rtl/units/cq_uf.sv \
            $(wildcard $(ROOT)/rtl/check/cq_uf_*.sv) \
