@@ -22,7 +22,7 @@ package cq_pkg;
   localparam int TIME_EDGES     = LAYER_MAX * STAB_MAX;
   localparam int EDGE_MAX       = SPATIAL_EDGES + TIME_EDGES;
   localparam int GRAPHS         = 2;
-  localparam int GROW_LANES     = 1;
+  localparam int GROW_LANES     = 4;
   localparam int LOCAL_EDGES    = 6;
 
   // ---------------------------------------------------------------------------

@@ -70,15 +70,17 @@ module cq_uf
   // Request ports
   // ===========================================================================
 
-  logic       [ UF_PORTS-1:0] port_valid;
-  logic       [ UF_PORTS-1:0] port_ready;
-  cq_uf_req_t [ UF_PORTS-1:0] port_req;
-  logic       [UF_PORT_W-1:0] round_robin;
-  logic                       open;
-  logic                       accept;
-  logic       [UF_PORT_W-1:0] accept_port;
-  cq_uf_req_t                 accept_req;
-  logic       [ UF_ENTRY_W:0] count;
+  logic       [  UF_PORTS-1:0]                 port_valid;
+  logic       [  UF_PORTS-1:0]                 port_ready;
+  cq_uf_req_t [  UF_PORTS-1:0]                 port_req;
+  logic       [  UF_PORTS-1:0]                 port_fire;
+  logic       [  UF_PORTS-1:0][UF_ENTRY_W-1:0] port_slot;
+  logic                                        open;
+  logic       [UF_COUNT_W-1:0]                 accept_count;
+  logic       [UF_COUNT_W-1:0]                 commit_count;
+  logic       [  UF_ENTRY_W:0]                 count;
+  logic       [UF_ENTRY_W-1:0]                 head;
+  logic       [UF_ENTRY_W-1:0]                 tail;
 
   for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane_port
     assign port_valid[lane]       = uf_if.lane_valid[lane];
@@ -93,47 +95,34 @@ module cq_uf
   assign port_req[UF_PEEL_PORT].edge_index = EDGE_NW;
   assign uf_if.peel_ready = port_ready[UF_PEEL_PORT];
 
+  // Every port is ready while the table has room for all of them, so ready
+  // never depends on valid
   assign open = init_done && !advance_pending && !uf_if.decode_start
-              && (count != (UF_ENTRY_W + 1)'(UF_ENTRIES));
+              && (count <= (UF_ENTRY_W + 1)'(UF_ENTRIES - UF_PORTS));
+  assign port_ready = {UF_PORTS{open}};
+  assign port_fire = port_valid & port_ready;
 
-  // One request per cycle, round robin from the port after the last winner
+  // Requests of one cycle take consecutive entries in port order
   always_comb begin
-    logic taken;
+    logic [UF_COUNT_W-1:0] below;
 
-    taken       = 1'b0;
-    port_ready  = '0;
-    accept_port = round_robin;
-    for (int offset = 0; offset < UF_PORTS; offset++) begin
-      int port;
-      port = int'(round_robin) + offset;
-      if (port >= UF_PORTS) port -= UF_PORTS;
-      if (!taken) begin
-        port_ready[port] = open;
-        accept_port      = UF_PORT_W'(port);
-      end
-      if (port_valid[port]) taken = 1'b1;
+    below = '0;
+    for (int port = 0; port < UF_PORTS; port++) begin
+      port_slot[port] = tail + UF_ENTRY_W'(below);
+      below           = below + UF_COUNT_W'(port_fire[port]);
     end
-    accept     = open && taken;
-    accept_req = port_req[accept_port];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      round_robin <= '0;
-    end else if (accept) begin
-      round_robin <= (int'(accept_port) == UF_PORTS - 1) ? '0 : accept_port + 1'b1;
-    end
+    accept_count = below;
   end
 
   // ===========================================================================
   // Request table
   // ===========================================================================
 
-  logic       [UF_ENTRY_W-1:0]                head;
-  logic       [UF_ENTRY_W-1:0]                tail;
   cq_uf_req_t [UF_ENTRIES-1:0]                entry_req;
   logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_port;
-  logic                                       commit;
+  logic       [UF_ENTRIES-1:0]                entry_load;
+  cq_uf_req_t [UF_ENTRIES-1:0]                entry_load_req;
+  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_load_port;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,17 +130,33 @@ module cq_uf
       tail  <= '0;
       count <= '0;
     end else begin
-      if (accept) tail <= tail + 1'b1;
-      if (commit) head <= head + 1'b1;
-      if (accept && !commit) count <= count + 1'b1;
-      else if (commit && !accept) count <= count - 1'b1;
+      tail  <= tail + UF_ENTRY_W'(accept_count);
+      head  <= head + UF_ENTRY_W'(commit_count);
+      count <= count + (UF_ENTRY_W + 1)'(accept_count) - (UF_ENTRY_W + 1)'(commit_count);
+    end
+  end
+
+  always_comb begin
+    entry_load      = '0;
+    entry_load_req  = '0;
+    entry_load_port = '0;
+    for (int entry = 0; entry < UF_ENTRIES; entry++) begin
+      for (int port = 0; port < UF_PORTS; port++) begin
+        if (port_fire[port] && (port_slot[port] == UF_ENTRY_W'(entry))) begin
+          entry_load[entry]      = 1'b1;
+          entry_load_req[entry]  = port_req[port];
+          entry_load_port[entry] = UF_PORT_W'(port);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      entry_req[tail]  <= accept_req;
-      entry_port[tail] <= accept_port;
+    for (int entry = 0; entry < UF_ENTRIES; entry++) begin
+      if (entry_load[entry]) begin
+        entry_req[entry]  <= entry_load_req[entry];
+        entry_port[entry] <= entry_load_port[entry];
+      end
     end
   end
 
@@ -190,11 +195,13 @@ module cq_uf
       logic                  wanted;
 
       assign index = UF_ENTRY_W'(entry);
-      assign wanted = (side == 0) ? (accept_req.op != UF_DEFECT) : (accept_req.op == UF_UNION);
+      assign wanted = (side == 0) ? (entry_load_req[entry].op != UF_DEFECT)
+                                  : (entry_load_req[entry].op == UF_UNION);
 
-      assign walker_start[Walker] = accept && (tail == index) && wanted;
-      assign walker_start_vertex[Walker] = (side == 0) ? accept_req.a.addr : accept_req.b.addr;
-      assign walker_retire[Walker] = commit && (head == index);
+      assign walker_start[Walker] = entry_load[entry] && wanted;
+      assign walker_start_vertex[Walker] = (side == 0) ? entry_load_req[entry].a.addr
+                                                      : entry_load_req[entry].b.addr;
+      assign walker_retire[Walker] = ((index - head) < UF_ENTRY_W'(commit_count));
       assign walker_bank[Walker] = uf_bank(walker_current[Walker]);
       assign walker_halve_bank[Walker] = uf_bank(walker_halve_addr[Walker]);
       assign walker_grant[Walker]        = read_valid[walker_bank[Walker]]
@@ -322,10 +329,11 @@ module cq_uf
   // Requests take effect in the order they were accepted. The commit stage is
   // the only writer of roots and new members, and every walker snoops its
   // writes, which is how two unions that meet on one root are kept apart.
-
-  logic                         rsp_valid;
-  logic       [  UF_PORT_W-1:0] rsp_port;
-  cq_uf_rsp_t                   rsp;
+  // The head may be any request. Finds that follow a find at the head commit
+  // with it in one group, as long as every one has settled and no port
+  // appears twice, because a group of finds writes nothing.
+  logic                         head_commit;
+  cq_uf_rsp_t                   head_rsp;
   logic       [UF_WALKER_W-1:0] head_walker;
 
   assign head_walker = {head, 1'b0};
@@ -336,31 +344,128 @@ module cq_uf
       .generation       (generation),
       .head_valid       (count != '0),
       .head_req         (entry_req[head]),
-      .head_port        (entry_port[head]),
       .side_done        (walker_done[head_walker+:UF_SIDES]),
       .side_vertex      (walker_current[head_walker+:UF_SIDES]),
       .side_word        (walker_word[head_walker+:UF_SIDES]),
       .start_defect     (walker_start_defect[head_walker]),
-      .commit           (commit),
+      .commit           (head_commit),
       .writes           (writes),
       .bank_write_valid (bank_write_valid),
       .bank_write_vertex(bank_write_vertex),
       .bank_write_data  (bank_write_data),
-      .rsp_valid        (rsp_valid),
-      .rsp_port         (rsp_port),
-      .rsp              (rsp)
+      .rsp              (head_rsp)
   );
+
+  // ---------------------------------------------------------------------------
+  // Find group
+  // ---------------------------------------------------------------------------
+  logic       [UF_PORTS-1:0]                group_take;
+  logic       [UF_PORTS-1:0][UF_PORT_W-1:0] group_port;
+  cq_uf_rsp_t [UF_PORTS-1:0]                group_rsp;
+  logic       [UF_PORTS-1:0]                group_find;
+
+  assign group_take[0] = head_commit;
+  assign group_port[0] = entry_port[head];
+  assign group_rsp[0]  = head_rsp;
+  assign group_find[0] = (entry_req[head].op == UF_FIND);
+
+  for (genvar slot = 1; slot < UF_PORTS; slot++) begin : g_group
+    logic        [ UF_ENTRY_W-1:0] entry;
+    logic        [UF_WALKER_W-1:0] walker;
+    cq_uf_op_e                     op;
+    logic        [   VERTEX_W-1:0] operand;
+    logic        [   VERTEX_W-1:0] vertex;
+    cq_uf_word_t                   word;
+    logic                          live;
+    logic                          settled;
+    logic                          repeated;
+
+    assign entry   = head + UF_ENTRY_W'(slot);
+    assign walker  = {entry, 1'b0};
+    assign op      = entry_req[entry].op;
+    assign operand = entry_req[entry].a.addr;
+    assign vertex  = walker_current[walker];
+
+    // Forwarding as at the head, from the writes of the previous commit
+    always_comb begin
+      word = walker_word[walker];
+      for (int write = 0; write < 2; write++) begin
+        if (writes[write].valid && (writes[write].addr == vertex)) word = writes[write].word;
+      end
+    end
+
+    assign live = uf_live(word, generation);
+    assign group_find[slot] = (op == UF_FIND);
+    assign settled = walker_done[walker] && (!live || word.root);
+    assign group_port[slot] = entry_port[entry];
+
+    always_comb begin
+      repeated = 1'b0;
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        if (group_port[earlier] == group_port[slot]) repeated = 1'b1;
+      end
+    end
+
+    assign group_take[slot] = group_take[slot-1] && group_find[0] && group_find[slot]
+                            && (int'(count) > slot) && settled && !repeated;
+
+    always_comb begin
+      group_rsp[slot] = '0;
+      if (live) begin
+        group_rsp[slot].member = 1'b1;
+        group_rsp[slot].defect = (vertex == operand) ? word.defect : walker_start_defect[walker];
+        group_rsp[slot].root.root = vertex;
+        group_rsp[slot].root.size = word.payload.state.size;
+        group_rsp[slot].root.parity = word.payload.state.parity;
+        group_rsp[slot].root.boundary = word.payload.state.boundary;
+        group_rsp[slot].root.anchor = word.payload.state.anchor;
+        group_rsp[slot].root.lowest_layer = word.payload.state.lowest_layer;
+      end
+    end
+  end
+
+  always_comb begin
+    commit_count = '0;
+    for (int slot = 0; slot < UF_PORTS; slot++) begin
+      if (group_take[slot]) commit_count = UF_COUNT_W'(slot + 1);
+    end
+  end
 
   // ===========================================================================
   // Responses
   // ===========================================================================
 
-  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane_rsp
-    assign uf_if.lane_rsp_valid[lane] = rsp_valid && (rsp_port == UF_PORT_W'(lane));
-    assign uf_if.lane_rsp[lane]       = rsp;
+  logic       [UF_PORTS-1:0] rsp_valid;
+  cq_uf_rsp_t [UF_PORTS-1:0] rsp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= '0;
+    end else begin
+      for (int port = 0; port < UF_PORTS; port++) begin
+        rsp_valid[port] <= 1'b0;
+        for (int slot = 0; slot < UF_PORTS; slot++) begin
+          if (group_take[slot] && (group_port[slot] == UF_PORT_W'(port))) rsp_valid[port] <= 1'b1;
+        end
+      end
+    end
   end
 
-  assign uf_if.peel_rsp_valid = rsp_valid && (rsp_port == UF_PORT_W'(UF_PEEL_PORT));
-  assign uf_if.peel_rsp       = rsp;
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < UF_PORTS; port++) begin
+      for (int slot = 0; slot < UF_PORTS; slot++) begin
+        if (group_take[slot] && (group_port[slot] == UF_PORT_W'(port)))
+          rsp[port] <= group_rsp[slot];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane_rsp
+    assign uf_if.lane_rsp_valid[lane] = rsp_valid[lane];
+    assign uf_if.lane_rsp[lane]       = rsp[lane];
+  end
+
+  assign uf_if.peel_rsp_valid = rsp_valid[UF_PEEL_PORT];
+  assign uf_if.peel_rsp       = rsp[UF_PEEL_PORT];
 
 endmodule

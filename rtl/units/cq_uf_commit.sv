@@ -6,24 +6,21 @@ module cq_uf_commit
   import cq_pkg::*;
   import cq_uf_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic         [ UF_TAG_W-1:0]               generation,
-    input  logic                                       head_valid,
-    input  cq_uf_req_t                                 head_req,
-    input  logic         [UF_PORT_W-1:0]               head_port,
-    input  logic         [ UF_SIDES-1:0]               side_done,
-    input  logic         [ UF_SIDES-1:0][VERTEX_W-1:0] side_vertex,
-    input  cq_uf_word_t  [ UF_SIDES-1:0]               side_word,
-    input  logic                                       start_defect,
-    output logic                                       commit,
-    output cq_uf_write_t [          1:0]               writes,
-    output logic         [ UF_BANKS-1:0]               bank_write_valid,
-    output logic         [ UF_BANKS-1:0][VERTEX_W-1:0] bank_write_vertex,
-    output cq_uf_word_t  [ UF_BANKS-1:0]               bank_write_data,
-    output logic                                       rsp_valid,
-    output logic         [UF_PORT_W-1:0]               rsp_port,
-    output cq_uf_rsp_t                                 rsp
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic         [UF_TAG_W-1:0]               generation,
+    input  logic                                      head_valid,
+    input  cq_uf_req_t                                head_req,
+    input  logic         [UF_SIDES-1:0]               side_done,
+    input  logic         [UF_SIDES-1:0][VERTEX_W-1:0] side_vertex,
+    input  cq_uf_word_t  [UF_SIDES-1:0]               side_word,
+    input  logic                                      start_defect,
+    output logic                                      commit,
+    output cq_uf_write_t [         1:0]               writes,
+    output logic         [UF_BANKS-1:0]               bank_write_valid,
+    output logic         [UF_BANKS-1:0][VERTEX_W-1:0] bank_write_vertex,
+    output cq_uf_word_t  [UF_BANKS-1:0]               bank_write_data,
+    output cq_uf_rsp_t                                rsp
 );
 
   localparam int SideA = 0;
@@ -65,22 +62,30 @@ module cq_uf_commit
   // at the next edge, so the head takes it from the slots directly. This is
   // what lets unions on one root commit back to back.
   cq_uf_word_t  [UF_SIDES-1:0] current;
+  logic         [UF_SIDES-1:0] forward_hit;
   logic         [UF_SIDES-1:0] live;
   logic         [UF_SIDES-1:0] root;
+  logic         [UF_SIDES-1:0] stale;
   logic         [UF_SIDES-1:0] settled;
   cq_uf_state_t [UF_SIDES-1:0] state;
 
+  // A side whose walked root was linked under another root is stale. Its
+  // walker follows the new parent from the next cycle, so the union waits and
+  // commits on the root it finds then.
   always_comb begin
     for (int side = 0; side < UF_SIDES; side++) begin
-      current[side] = side_word[side];
+      current[side]     = side_word[side];
+      forward_hit[side] = 1'b0;
       for (int slot = 0; slot < 2; slot++) begin
         if (writes[slot].valid && (writes[slot].addr == side_vertex[side])) begin
-          current[side] = writes[slot].word;
+          current[side]     = writes[slot].word;
+          forward_hit[side] = 1'b1;
         end
       end
       live[side]    = uf_live(current[side], generation);
       root[side]    = live[side] && current[side].root;
-      settled[side] = side_done[side] && (!live[side] || current[side].root);
+      stale[side]   = live[side] && !current[side].root;
+      settled[side] = side_done[side] && !stale[side];
       state[side]   = current[side].payload.state;
     end
   end
@@ -91,7 +96,6 @@ module cq_uf_commit
 
   logic                        ready;
   cq_uf_write_t [         1:0] writes_next;
-  cq_uf_rsp_t                  rsp_next;
   logic                        a_wins;
   logic                        anchor_lower;
   logic         [VERTEX_W-1:0] winner;
@@ -167,19 +171,19 @@ module cq_uf_commit
     logic a_defect;
 
     writes_next = '0;
-    rsp_next    = '0;
+    rsp    = '0;
 
     // The operand keeps its own defect bit unless it is the root itself
     a_defect = (side_vertex[SideA] == head_req.a.addr) ? current[SideA].defect : start_defect;
     if (root[SideA]) begin
-      rsp_next.member            = 1'b1;
-      rsp_next.defect            = a_defect;
-      rsp_next.root.root         = side_vertex[SideA];
-      rsp_next.root.size         = state[SideA].size;
-      rsp_next.root.parity       = state[SideA].parity;
-      rsp_next.root.boundary     = state[SideA].boundary;
-      rsp_next.root.anchor       = state[SideA].anchor;
-      rsp_next.root.lowest_layer = state[SideA].lowest_layer;
+      rsp.member            = 1'b1;
+      rsp.defect            = a_defect;
+      rsp.root.root         = side_vertex[SideA];
+      rsp.root.size         = state[SideA].size;
+      rsp.root.parity       = state[SideA].parity;
+      rsp.root.boundary     = state[SideA].boundary;
+      rsp.root.anchor       = state[SideA].anchor;
+      rsp.root.lowest_layer = state[SideA].lowest_layer;
     end
 
     unique case (head_req.op)
@@ -187,9 +191,9 @@ module cq_uf_commit
         writes_next[0].valid = 1'b1;
         writes_next[0].addr = head_req.a.addr;
         writes_next[0].word = uf_root_word(generation, 1'b1, fresh);
-        rsp_next.member = 1'b1;
-        rsp_next.defect = 1'b1;
-        rsp_next.root = '{
+        rsp.member = 1'b1;
+        rsp.defect = 1'b1;
+        rsp.root = '{
             root: head_req.a.addr,
             size: fresh.size,
             parity: fresh.parity,
@@ -197,7 +201,7 @@ module cq_uf_commit
             anchor: fresh.anchor,
             lowest_layer: fresh.lowest_layer
         };
-        rsp_next.active_delta = 3'sd1;
+        rsp.active_delta = 3'sd1;
       end
 
       UF_BOUNDARY: begin
@@ -205,23 +209,23 @@ module cq_uf_commit
           writes_next[0].valid = 1'b1;
           writes_next[0].addr = side_vertex[SideA];
           writes_next[0].word = uf_root_word(generation, current[SideA].defect, bounded);
-          rsp_next.root.boundary = 1'b1;
-          rsp_next.root.anchor = bounded.anchor;
-          rsp_next.active_delta = uf_active(state[SideA]) ? -3'sd1 : 3'sd0;
+          rsp.root.boundary = 1'b1;
+          rsp.root.anchor = bounded.anchor;
+          rsp.active_delta = uf_active(state[SideA]) ? -3'sd1 : 3'sd0;
         end
       end
 
       UF_UNION: begin
         if (root[SideA] && !live[SideB]) begin
-          writes_next[0].valid       = 1'b1;
-          writes_next[0].addr        = side_vertex[SideB];
-          writes_next[0].word        = uf_child_word(generation, 1'b0, side_vertex[SideA]);
-          writes_next[1].valid       = 1'b1;
-          writes_next[1].addr        = side_vertex[SideA];
-          writes_next[1].word        = uf_root_word(generation, current[SideA].defect, joined);
-          rsp_next.root.size         = joined.size;
-          rsp_next.root.lowest_layer = joined.lowest_layer;
-          rsp_next.joined            = 1'b1;
+          writes_next[0].valid  = 1'b1;
+          writes_next[0].addr   = side_vertex[SideB];
+          writes_next[0].word   = uf_child_word(generation, 1'b0, side_vertex[SideA]);
+          writes_next[1].valid  = 1'b1;
+          writes_next[1].addr   = side_vertex[SideA];
+          writes_next[1].word   = uf_root_word(generation, current[SideA].defect, joined);
+          rsp.root.size         = joined.size;
+          rsp.root.lowest_layer = joined.lowest_layer;
+          rsp.joined            = 1'b1;
         end else if (root[SideA] && (side_vertex[SideA] != side_vertex[SideB])) begin
           writes_next[0].valid = 1'b1;
           writes_next[0].addr = loser;
@@ -231,7 +235,7 @@ module cq_uf_commit
           writes_next[1].addr = winner;
           writes_next[1].word =
               uf_root_word(generation, current[a_wins?SideA : SideB].defect, merged);
-          rsp_next.root = '{
+          rsp.root = '{
               root: winner,
               size: merged.size,
               parity: merged.parity,
@@ -239,7 +243,7 @@ module cq_uf_commit
               anchor: merged.anchor,
               lowest_layer: merged.lowest_layer
           };
-          rsp_next.active_delta =
+          rsp.active_delta =
               3'(signed'({2'b00, uf_active(merged)}) - signed'({2'b00, uf_active(state[SideA])}) -
                  signed'({2'b00, uf_active(state[SideB])}));
         end
@@ -257,7 +261,6 @@ module cq_uf_commit
     if (!rst_n) begin
       writes[0].valid <= 1'b0;
       writes[1].valid <= 1'b0;
-      rsp_valid       <= 1'b0;
     end else begin
       if (split) begin
         writes[0].valid <= 1'b1;
@@ -269,7 +272,6 @@ module cq_uf_commit
         writes[0].valid <= 1'b0;
         writes[1].valid <= 1'b0;
       end
-      rsp_valid <= commit;
     end
   end
 
@@ -282,10 +284,6 @@ module cq_uf_commit
       writes[0].word <= writes_next[0].word;
       writes[1].addr <= writes_next[1].addr;
       writes[1].word <= writes_next[1].word;
-    end
-    if (commit) begin
-      rsp_port <= head_port;
-      rsp      <= rsp_next;
     end
   end
 

@@ -14,7 +14,7 @@ package cq_uf_pkg;
   localparam int UF_WORD_W = $clog2(UF_BANK_WORDS);
   localparam int UF_TAG_W = 6;
   localparam int UF_GEN_LIMIT = 2 ** UF_TAG_W - 1;
-  localparam int UF_ENTRIES = 16;
+  localparam int UF_ENTRIES = 32;
   localparam int UF_ENTRY_W = $clog2(UF_ENTRIES);
   localparam int UF_SIDES = 2;
   localparam int UF_WALKERS = UF_ENTRIES * UF_SIDES;
@@ -22,6 +22,7 @@ package cq_uf_pkg;
   localparam int UF_PORTS = GROW_LANES + 1;
   localparam int UF_PORT_W = (UF_PORTS > 1) ? $clog2(UF_PORTS) : 1;
   localparam int UF_PEEL_PORT = GROW_LANES;
+  localparam int UF_COUNT_W = $clog2(UF_PORTS + 1);
 
   // ---------------------------------------------------------------------------
   // Bank map

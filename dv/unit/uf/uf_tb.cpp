@@ -2,6 +2,7 @@
 // uf_tb.cpp  Unit testbench of cq_uf against a sequential root table
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <map>
@@ -21,6 +22,13 @@ namespace {
 constexpr int MAX_DISTANCE = 17;
 constexpr int HALF_MAX     = (MAX_DISTANCE - 1) / 2;
 constexpr int STAB_MAX     = (MAX_DISTANCE * MAX_DISTANCE - 1) / 2;
+constexpr int LANES        = 4;
+constexpr int LAYER_W      = 6;
+constexpr int ROW_W        = 5;
+constexpr int KIDX_W       = 4;
+constexpr int VERTEX_W     = 13;
+constexpr int SIZE_W       = 14;
+constexpr int BANKS        = 8;
 
 enum Op { UF_FIND = 0, UF_DEFECT = 1, UF_UNION = 2, UF_BOUNDARY = 3 };
 
@@ -50,6 +58,23 @@ std::vector<Vertex> live_vertices(int graph, int distance, int layers) {
   }
   return list;
 }
+
+// Bank map of the root table, as chosen at elaboration
+int pick_stride() {
+  const int steps[5] = {HALF_MAX - 1, HALF_MAX, HALF_MAX + 1, HALF_MAX + 2, STAB_MAX};
+  for (int stride = 1; stride < BANKS; stride += 2) {
+    bool good = true;
+    for (int step : steps) {
+      int words = step >> 3, rest = step & 7;
+      if (((rest + stride * words) & 7) == 0) good = false;
+      if (rest != 0 && ((rest + stride * (words + 1)) & 7) == 0) good = false;
+    }
+    if (good) return stride;
+  }
+  return 0;
+}
+
+int bank_of(int addr) { return (addr + pick_stride() * ((addr >> 3) & 7)) & 7; }
 
 // -----------------------------------------------------------------------------
 // Sequential reference of the root table
@@ -114,6 +139,9 @@ class RootTable {
         break;
       }
       case UF_UNION: {
+        if (!member(a.addr)) break;
+        rsp.member = true;
+        rsp.defect = nodes_[a.addr].defect;
         int ra = find(a.addr);
         int before = active(ra);
         auto it = nodes_.find(b.addr);
@@ -161,6 +189,9 @@ class RootTable {
         break;
       }
       case UF_BOUNDARY: {
+        if (!member(a.addr)) break;
+        rsp.member = true;
+        rsp.defect = nodes_[a.addr].defect;
         int ra = find(a.addr);
         int before = active(ra);
         RootState& state = nodes_[ra].state;
@@ -179,6 +210,8 @@ class RootTable {
   }
 
   bool member(int addr) const { return nodes_.count(addr) != 0; }
+
+  int root_of(int addr) { return member(addr) ? find(addr) : -1; }
 
   std::vector<Vertex> members() const {
     std::vector<Vertex> list;
@@ -219,6 +252,20 @@ struct Request {
   int    edge = 0;
 };
 
+// Lane fields are packed into one port, lane 0 in the low bits
+template <typename T>
+void put_field(T& port, int lane, int width, uint64_t value) {
+  uint64_t mask = ((uint64_t{1} << width) - 1) << (lane * width);
+  uint64_t word = static_cast<uint64_t>(port);
+  word = (word & ~mask) | ((value << (lane * width)) & mask);
+  port = static_cast<T>(word);
+}
+
+template <typename T>
+int get_field(const T& port, int lane, int width) {
+  return static_cast<int>((static_cast<uint64_t>(port) >> (lane * width)) & ((uint64_t{1} << width) - 1));
+}
+
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : dut_(new Vuf_wrap(context)) {}
@@ -226,6 +273,7 @@ class Bench {
 
   std::mt19937_64 rng{1};
   uint64_t        cycle = 0;
+  uint64_t        sweep_cycles = 0;
   int             errors = 0;
   int             shown  = 0;
 
@@ -244,27 +292,49 @@ class Bench {
         return;
       }
     }
+    sweep_cycles = cycle - start;
   }
 
-  // One decode: defects, then growth requests, then finds from both ports
+  // One decode: phases of lane requests, then finds from the lanes and the
+  // peel port together
   struct Plan {
-    std::vector<Request> lane;
-    std::vector<Request> peel_finds;
-    std::vector<Request> lane_finds;
-    double               idle = 0.0;
+    std::vector<std::vector<Request>> phases;
+    std::vector<Request>              lane_finds;
+    std::vector<Request>              peel_finds;
+    double                            idle = 0.0;
   };
 
-  bool run_decode(Plan& plan, RootTable& table, uint64_t& requests, uint64_t& busy_cycles) {
+  // Requests and cycles per phase, from its first offer to its last response
+  struct Rate {
+    uint64_t requests = 0;
+    uint64_t cycles   = 0;
+  };
+
+  bool run_decode(Plan& plan, RootTable& table, uint64_t& requests, uint64_t& busy_cycles,
+                  std::vector<Rate>* rates = nullptr) {
     dut_->decode_start = 1;
     tick();
     dut_->decode_start = 0;
     table.clear();
 
     uint64_t start = cycle;
-    if (!drive(plan.lane, {}, table, plan.idle)) return false;
-    if (!drive(plan.lane_finds, plan.peel_finds, table, plan.idle)) return false;
+    for (size_t n = 0; n < plan.phases.size(); n++) {
+      Rate rate;
+      if (!drive(plan.phases[n], {}, table, plan.idle, rate)) return false;
+      if (rates && n < rates->size()) {
+        (*rates)[n].requests += rate.requests;
+        (*rates)[n].cycles += rate.cycles;
+      }
+      requests += plan.phases[n].size();
+    }
+    Rate rate;
+    if (!drive(plan.lane_finds, plan.peel_finds, table, plan.idle, rate)) return false;
+    if (rates && rates->size() > plan.phases.size()) {
+      (*rates)[plan.phases.size()].requests += rate.requests;
+      (*rates)[plan.phases.size()].cycles += rate.cycles;
+    }
     busy_cycles += cycle - start;
-    requests += plan.lane.size() + plan.lane_finds.size() + plan.peel_finds.size();
+    requests += plan.lane_finds.size() + plan.peel_finds.size();
     tick();
     return true;
   }
@@ -294,24 +364,24 @@ class Bench {
     if (shown++ < 20) std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text.c_str());
   }
 
-  static void put_lane(Vuf_wrap* dut, const Request& req) {
-    dut->lane_op      = req.op;
-    dut->lane_a_layer = req.a.layer;
-    dut->lane_a_row   = req.a.row;
-    dut->lane_a_k     = req.a.k;
-    dut->lane_a_addr  = req.a.addr;
-    dut->lane_b_layer = req.b.layer;
-    dut->lane_b_row   = req.b.row;
-    dut->lane_b_k     = req.b.k;
-    dut->lane_b_addr  = req.b.addr;
-    dut->lane_edge    = req.edge;
+  void put_lane(int lane, const Request& req) {
+    put_field(dut_->lane_op, lane, 2, req.op);
+    put_field(dut_->lane_a_layer, lane, LAYER_W, req.a.layer);
+    put_field(dut_->lane_a_row, lane, ROW_W, req.a.row);
+    put_field(dut_->lane_a_k, lane, KIDX_W, req.a.k);
+    put_field(dut_->lane_a_addr, lane, VERTEX_W, req.a.addr);
+    put_field(dut_->lane_b_layer, lane, LAYER_W, req.b.layer);
+    put_field(dut_->lane_b_row, lane, ROW_W, req.b.row);
+    put_field(dut_->lane_b_k, lane, KIDX_W, req.b.k);
+    put_field(dut_->lane_b_addr, lane, VERTEX_W, req.b.addr);
+    put_field(dut_->lane_edge, lane, 3, req.edge);
   }
 
-  static void put_peel(Vuf_wrap* dut, const Request& req) {
-    dut->peel_layer = req.a.layer;
-    dut->peel_row   = req.a.row;
-    dut->peel_k     = req.a.k;
-    dut->peel_addr  = req.a.addr;
+  void put_peel(const Request& req) {
+    dut_->peel_layer = req.a.layer;
+    dut_->peel_row   = req.a.row;
+    dut_->peel_k     = req.a.k;
+    dut_->peel_addr  = req.a.addr;
   }
 
   struct Seen {
@@ -319,14 +389,22 @@ class Bench {
     int  root, size, anchor_layer, anchor_row, anchor_k, anchor_addr, anchor_edge, lowest_layer, delta;
   };
 
-  Seen lane_seen() const {
-    return Seen{dut_->lane_member != 0,      dut_->lane_defect != 0,   dut_->lane_parity != 0,
-                dut_->lane_boundary != 0,    dut_->lane_anchor_valid != 0, dut_->lane_joined != 0,
-                static_cast<int>(dut_->lane_root),         static_cast<int>(dut_->lane_size),
-                static_cast<int>(dut_->lane_anchor_layer), static_cast<int>(dut_->lane_anchor_row),
-                static_cast<int>(dut_->lane_anchor_k),     static_cast<int>(dut_->lane_anchor_addr),
-                static_cast<int>(dut_->lane_anchor_edge),  static_cast<int>(dut_->lane_lowest_layer),
-                signed3(dut_->lane_active_delta)};
+  Seen lane_seen(int lane) const {
+    return Seen{get_field(dut_->lane_member, lane, 1) != 0,
+                get_field(dut_->lane_defect, lane, 1) != 0,
+                get_field(dut_->lane_parity, lane, 1) != 0,
+                get_field(dut_->lane_boundary, lane, 1) != 0,
+                get_field(dut_->lane_anchor_valid, lane, 1) != 0,
+                get_field(dut_->lane_joined, lane, 1) != 0,
+                get_field(dut_->lane_root, lane, VERTEX_W),
+                get_field(dut_->lane_size, lane, SIZE_W),
+                get_field(dut_->lane_anchor_layer, lane, LAYER_W),
+                get_field(dut_->lane_anchor_row, lane, ROW_W),
+                get_field(dut_->lane_anchor_k, lane, KIDX_W),
+                get_field(dut_->lane_anchor_addr, lane, VERTEX_W),
+                get_field(dut_->lane_anchor_edge, lane, 3),
+                get_field(dut_->lane_lowest_layer, lane, LAYER_W),
+                signed3(get_field(dut_->lane_active_delta, lane, 3))};
   }
 
   Seen peel_seen() const {
@@ -346,7 +424,7 @@ class Bench {
     return names[op];
   }
 
-  void compare(const char* port, const Response& expect, const Seen& seen) {
+  void compare(const std::string& port, const Response& expect, const Seen& seen) {
     std::string diff;
     auto check = [&diff](const char* name, long want, long got) {
       if (want != got) diff += std::string(" ") + name + " " + std::to_string(want) + "/" + std::to_string(got);
@@ -358,23 +436,23 @@ class Bench {
         break;
       case UF_FIND:
         check("member", expect.member, seen.member);
-        if (expect.member) {
-          check("defect", expect.defect, seen.defect);
-          root_fields = true;
-        }
+        root_fields = expect.member;
         break;
       case UF_UNION:
+        check("member", expect.member, seen.member);
         check("joined", expect.joined, seen.joined);
         check("active_delta", expect.delta, seen.delta);
-        root_fields = true;
+        root_fields = expect.member;
         break;
       case UF_BOUNDARY:
+        check("member", expect.member, seen.member);
         check("active_delta", expect.delta, seen.delta);
-        root_fields = true;
+        root_fields = expect.member;
         break;
     }
     if (root_fields) {
       const RootState& r = expect.root;
+      check("defect", expect.defect, seen.defect);
       check("root", r.root, seen.root);
       check("size", r.size, seen.size);
       check("parity", r.parity, seen.parity);
@@ -391,35 +469,70 @@ class Bench {
     }
     if (!diff.empty()) {
       char head[160];
-      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d (want/got):", port, op_name(expect.op), expect.a.addr,
-                    expect.b.addr, expect.edge);
+      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d (want/got):", port.c_str(), op_name(expect.op),
+                    expect.a.addr, expect.b.addr, expect.edge);
       report(head + diff);
     }
   }
 
-  bool drive(const std::vector<Request>& lane, const std::vector<Request>& peel, RootTable& table, double idle) {
+  // Each free lane takes the next lane request when it offers, lane 0 first.
+  // Requests accepted in one cycle are applied to the reference in port
+  // order, the peel port last, which is the order the unit must follow.
+  bool drive(const std::vector<Request>& lane, const std::vector<Request>& peel, RootTable& table, double idle,
+             Rate& rate) {
     size_t lane_next = 0, peel_next = 0;
-    std::deque<Response> lane_wait, peel_wait;
+    std::deque<Response> lane_wait[LANES], peel_wait;
     std::uniform_real_distribution<double> uniform(0, 1);
     uint64_t quiet = 0;
+    uint64_t first = cycle;
 
-    bool lane_offer = false, peel_offer = false;
-    while (lane_next < lane.size() || peel_next < peel.size() || !lane_wait.empty() || !peel_wait.empty()) {
-      // a stalled request stays offered until taken
-      lane_offer = lane_next < lane.size() && (lane_offer || uniform(rng) >= idle);
+    bool    lane_offer[LANES] = {};
+    Request lane_req[LANES];
+    bool    peel_offer = false;
+    auto waiting = [&]() {
+      for (const auto& queue : lane_wait)
+        if (!queue.empty()) return true;
+      return !peel_wait.empty();
+    };
+    auto offering = [&]() {
+      for (bool offer : lane_offer)
+        if (offer) return true;
+      return peel_offer;
+    };
+
+    while (lane_next < lane.size() || peel_next < peel.size() || offering() || waiting()) {
+      // A stalled request stays offered until taken. New requests go only to
+      // lanes above every stalled one, so acceptance keeps the list order.
+      int held = -1;
+      for (int l = 0; l < LANES; l++)
+        if (lane_offer[l]) held = l;
+      for (int l = held + 1; l < LANES; l++) {
+        if (lane_next < lane.size() && uniform(rng) >= idle) {
+          lane_offer[l] = true;
+          lane_req[l]   = lane[lane_next++];
+        }
+      }
       peel_offer = peel_next < peel.size() && (peel_offer || uniform(rng) >= idle);
-      dut_->lane_valid = lane_offer;
+
+      uint64_t valid = 0;
+      for (int l = 0; l < LANES; l++) {
+        if (lane_offer[l]) {
+          valid |= uint64_t{1} << l;
+          put_lane(l, lane_req[l]);
+        }
+      }
+      dut_->lane_valid = static_cast<uint8_t>(valid);
       dut_->peel_valid = peel_offer;
-      if (lane_offer) put_lane(dut_.get(), lane[lane_next]);
-      if (peel_offer) put_peel(dut_.get(), peel[peel_next]);
+      if (peel_offer) put_peel(peel[peel_next]);
       settle();
 
       bool progress = false;
-      if (dut_->lane_rsp_valid) {
-        if (lane_wait.empty()) report("lane response without request");
+      for (int l = 0; l < LANES; l++) {
+        if (!get_field(dut_->lane_rsp_valid, l, 1)) continue;
+        if (lane_wait[l].empty()) report("lane " + std::to_string(l) + " response without request");
         else {
-          compare("lane", lane_wait.front(), lane_seen());
-          lane_wait.pop_front();
+          compare("lane " + std::to_string(l), lane_wait[l].front(), lane_seen(l));
+          lane_wait[l].pop_front();
         }
         progress = true;
       }
@@ -431,17 +544,21 @@ class Bench {
         }
         progress = true;
       }
-      if (lane_offer && dut_->lane_ready) {
-        const Request& req = lane[lane_next++];
-        lane_wait.push_back(table.apply(req.op, req.a, req.b, req.edge));
-        lane_offer = false;
-        progress = true;
+      for (int l = 0; l < LANES; l++) {
+        if (lane_offer[l] && get_field(dut_->lane_ready, l, 1)) {
+          const Request& req = lane_req[l];
+          lane_wait[l].push_back(table.apply(req.op, req.a, req.b, req.edge));
+          lane_offer[l] = false;
+          progress = true;
+          rate.requests++;
+        }
       }
       if (peel_offer && dut_->peel_ready) {
         const Request& req = peel[peel_next++];
         peel_wait.push_back(table.apply(UF_FIND, req.a, req.a, 0));
         peel_offer = false;
         progress = true;
+        rate.requests++;
       }
       tick();
 
@@ -455,6 +572,7 @@ class Bench {
     }
     dut_->lane_valid = 0;
     dut_->peel_valid = 0;
+    if (rate.requests) rate.cycles = cycle - first;
     return true;
   }
 
@@ -468,19 +586,25 @@ struct Markers {
   std::vector<Vertex> list;
 };
 
+// Random decode. A phased plan keeps the kinds apart as cq_grow does (load,
+// unions and boundaries, finds), otherwise unions, boundaries and finds mix.
 Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double density, int find_share,
-                      double idle, const Markers& markers, bool seed_markers, bool tiny) {
+                      double idle, const Markers& markers, bool seed_markers, bool tiny, bool phased) {
   std::uniform_real_distribution<double> uniform(0, 1);
   int graph = static_cast<int>(rng() & 1);
   std::vector<Vertex> live = live_vertices(graph, distance, layers);
   Bench::Plan plan;
   plan.idle = idle;
+  plan.phases.resize(phased ? 3 : 2);
+  std::vector<Request>& load = plan.phases[0];
+  std::vector<Request>& grow = plan.phases[1];
+  std::vector<Request>& pass = plan.phases.back();
 
   std::vector<Vertex> members;
   std::map<int, bool> is_member;
   for (const Vertex& v : live) {
     if (uniform(rng) < density) {
-      plan.lane.push_back(Request{UF_DEFECT, v, v, 0});
+      load.push_back(Request{UF_DEFECT, v, v, 0});
       members.push_back(v);
       is_member[v.addr] = true;
     }
@@ -488,14 +612,14 @@ Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double den
   if (seed_markers) {
     for (const Vertex& v : markers.list) {
       if (is_member.count(v.addr)) continue;
-      plan.lane.push_back(Request{UF_DEFECT, v, v, 0});
+      load.push_back(Request{UF_DEFECT, v, v, 0});
       members.push_back(v);
       is_member[v.addr] = true;
     }
   }
   if (members.empty()) {
     const Vertex& v = live[rng() % live.size()];
-    plan.lane.push_back(Request{UF_DEFECT, v, v, 0});
+    load.push_back(Request{UF_DEFECT, v, v, 0});
     members.push_back(v);
     is_member[v.addr] = true;
   }
@@ -507,9 +631,9 @@ Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double den
     const Vertex& a = members[rng() % members.size()];
     if (roll < find_share) {
       const Vertex& v = uniform(rng) < 0.5 ? members[rng() % members.size()] : live[rng() % live.size()];
-      plan.lane.push_back(Request{UF_FIND, v, v, 0});
+      pass.push_back(Request{UF_FIND, v, v, 0});
     } else if (roll < find_share + 15) {
-      plan.lane.push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+      grow.push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
     } else {
       // neighbours in time or space of a, or any live vertex
       Vertex b;
@@ -522,7 +646,7 @@ Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double den
       else if (pick == 2 && index + 1 < static_cast<int>(live.size())) b = live[index + 1];
       else b = live[rng() % live.size()];
       if (b.addr == a.addr) continue;
-      plan.lane.push_back(Request{UF_UNION, a, b, 0});
+      grow.push_back(Request{UF_UNION, a, b, 0});
       if (!is_member.count(b.addr)) {
         members.push_back(b);
         is_member[b.addr] = true;
@@ -530,13 +654,134 @@ Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double den
     }
   }
 
-  for (const Vertex& v : markers.list) plan.lane.push_back(Request{UF_FIND, v, v, 0});
+  for (const Vertex& v : markers.list) pass.push_back(Request{UF_FIND, v, v, 0});
 
   int finds = tiny ? 2 : static_cast<int>(members.size()) + 4;
   for (int i = 0; i < finds; i++) {
     const Vertex& v = uniform(rng) < 0.8 ? members[rng() % members.size()] : live[rng() % live.size()];
-    if (i & 1) plan.peel_finds.push_back(Request{UF_FIND, v, v, 0});
+    if (i % 5 == 4) plan.peel_finds.push_back(Request{UF_FIND, v, v, 0});
     else plan.lane_finds.push_back(Request{UF_FIND, v, v, 0});
+  }
+  return plan;
+}
+
+// -----------------------------------------------------------------------------
+// Directed plans
+// -----------------------------------------------------------------------------
+// With no idle cycles the four lanes take four consecutive requests in one
+// cycle, so every group of four below is offered together.
+enum Directed { SAME_BANK, ONE_ROOT, UNIONS_ONE_ROOT, ROOT_CHANGES, PEEL_BESIDE };
+
+Bench::Plan make_directed(std::mt19937_64& rng, Directed kind, int distance) {
+  int layers = 2 * distance;
+  std::vector<Vertex> live = live_vertices(static_cast<int>(rng() & 1), distance, layers);
+  std::shuffle(live.begin(), live.end(), rng);
+  Bench::Plan plan;
+  plan.phases.resize(2);
+  std::vector<Request>& load = plan.phases[0];
+  std::vector<Request>& work = plan.phases[1];
+  size_t used = 0;
+  auto fresh = [&]() { return live[used++ % live.size()]; };
+
+  switch (kind) {
+    case SAME_BANK: {
+      // defects bucketed by bank, then finds, unions and boundaries four at a
+      // time on one bank
+      std::vector<Vertex> bank[BANKS];
+      for (int n = 0; n < static_cast<int>(live.size()) / 2; n++) {
+        Vertex v = fresh();
+        load.push_back(Request{UF_DEFECT, v, v, 0});
+        bank[bank_of(v.addr)].push_back(v);
+      }
+      std::vector<Request> finds;
+      for (int group = 0; group < 120; group++) {
+        const std::vector<Vertex>& pick = bank[rng() % BANKS];
+        if (pick.size() < 4) continue;
+        int kind_roll = static_cast<int>(rng() % 3);
+        for (int l = 0; l < 4; l++) {
+          const Vertex& a = pick[rng() % pick.size()];
+          if (kind_roll == 0) finds.push_back(Request{UF_FIND, a, a, 0});
+          else if (kind_roll == 1) work.push_back(Request{UF_UNION, a, live[rng() % live.size()], 0});
+          else work.push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+        }
+      }
+      plan.phases.push_back(finds);
+      break;
+    }
+
+    case ONE_ROOT:
+    case UNIONS_ONE_ROOT: {
+      // one cluster grown from a chain of unions, then groups of four on it
+      std::vector<Vertex> cluster;
+      Vertex seed = fresh();
+      load.push_back(Request{UF_DEFECT, seed, seed, 0});
+      cluster.push_back(seed);
+      for (int n = 0; n < 40; n++) {
+        Vertex v = fresh();
+        if (n % 3 == 0) load.push_back(Request{UF_DEFECT, v, v, 0});
+        work.push_back(Request{UF_UNION, cluster[rng() % cluster.size()], v, 0});
+        cluster.push_back(v);
+      }
+      std::vector<Request> groups;
+      for (int group = 0; group < 100; group++) {
+        for (int l = 0; l < 4; l++) {
+          const Vertex& a = cluster[rng() % cluster.size()];
+          if (kind == ONE_ROOT) {
+            groups.push_back(Request{UF_FIND, a, a, 0});
+          } else {
+            // joins of new vertices and links of new singletons into one root
+            Vertex b = fresh();
+            if (l & 1) load.push_back(Request{UF_DEFECT, b, b, 0});
+            groups.push_back(Request{UF_UNION, a, b, 0});
+          }
+        }
+      }
+      plan.phases.push_back(groups);
+      break;
+    }
+
+    case ROOT_CHANGES: {
+      // lane 0 links the root of x under a larger cluster, and lanes 1 to 3
+      // use the root of x in the same cycle
+      Vertex big = fresh();
+      load.push_back(Request{UF_DEFECT, big, big, 0});
+      for (int n = 0; n < 3; n++) {
+        Vertex v = fresh();
+        work.push_back(Request{UF_UNION, big, v, 0});
+      }
+      std::vector<Request> groups;
+      for (int group = 0; group < 60; group++) {
+        Vertex x = fresh(), z = fresh();
+        load.push_back(Request{UF_DEFECT, x, x, 0});
+        load.push_back(Request{UF_DEFECT, z, z, 0});
+        groups.push_back(Request{UF_UNION, x, big, 0});
+        groups.push_back(Request{UF_UNION, x, z, 0});
+        groups.push_back(Request{UF_BOUNDARY, x, x, static_cast<int>(rng() % 6)});
+        groups.push_back(Request{UF_FIND, z, z, 0});
+      }
+      plan.phases.push_back(groups);
+      break;
+    }
+
+    case PEEL_BESIDE: {
+      // peel finds while the lanes still send unions, boundaries and finds
+      std::vector<Vertex> members;
+      for (int n = 0; n < 60; n++) {
+        Vertex v = fresh();
+        load.push_back(Request{UF_DEFECT, v, v, 0});
+        members.push_back(v);
+      }
+      for (int n = 0; n < 200; n++) {
+        const Vertex& a = members[rng() % members.size()];
+        int roll = static_cast<int>(rng() % 3);
+        if (roll == 0) plan.lane_finds.push_back(Request{UF_UNION, a, live[rng() % live.size()], 0});
+        else if (roll == 1) plan.lane_finds.push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+        else plan.lane_finds.push_back(Request{UF_FIND, a, a, 0});
+        const Vertex& p = members[rng() % members.size()];
+        plan.peel_finds.push_back(Request{UF_FIND, p, p, 0});
+      }
+      break;
+    }
   }
   return plan;
 }
@@ -552,6 +797,8 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   Bench bench(context.get());
   bench.reset();
+  std::printf("  reset sweep: init_done %llu cycles after reset\n",
+              static_cast<unsigned long long>(bench.sweep_cycles));
 
   RootTable table;
   Markers   none;
@@ -566,9 +813,19 @@ int main(int argc, char** argv) {
     bool        pass;
   };
   std::vector<Outcome> outcomes;
+  // +test=NAME runs the tests whose names start with NAME
+  const char* filter_arg = context->commandArgsPlusMatch("test=");
+  std::string filter = filter_arg[0] ? std::string(filter_arg).substr(6) : "";
+  auto wanted = [&](const std::string& name) { return name.compare(0, filter.size(), filter) == 0; };
+  auto finish = [&](const std::string& name, bool pass) {
+    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
+    outcomes.push_back(Outcome{name, pass});
+  };
   auto run = [&](const std::string& name, int decodes, int distance, double idle, bool tag_wrap, bool rate) {
+    if (!wanted(name)) return;
     int errors_before = bench.errors;
     uint64_t requests = 0, busy = 0;
+    std::vector<Bench::Rate> phases(4);
     bool alive = true;
     int done = 0;
     for (int n = 0; n < decodes && alive; n++) {
@@ -577,22 +834,45 @@ int main(int argc, char** argv) {
       if (distance == 17 && !rate) density *= 0.5;
       int find_share = rate ? 20 : 40;
       Bench::Plan plan = make_plan(bench.rng, distance, tag_wrap ? 2 : layers, density, find_share, idle,
-                                   tag_wrap ? markers : none, tag_wrap && n == 0, tag_wrap);
-      alive = bench.run_decode(plan, table, requests, busy);
+                                   tag_wrap ? markers : none, tag_wrap && n == 0, tag_wrap, rate);
+      alive = bench.run_decode(plan, table, requests, busy, rate ? &phases : nullptr);
       done++;
     }
     bool pass = alive && bench.errors == errors_before && requests > 0 && done == decodes;
-    if (rate)
+    if (rate) {
       std::printf("  %s: %llu requests in %llu cycles, %.3f requests per cycle\n", name.c_str(),
                   static_cast<unsigned long long>(requests), static_cast<unsigned long long>(busy),
                   busy ? static_cast<double>(requests) / static_cast<double>(busy) : 0.0);
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
-    outcomes.push_back(Outcome{name, pass});
+      static const char* kinds[] = {"load", "unions", "finds", "finds_peel"};
+      for (int k = 0; k < 4; k++)
+        std::printf("  %s_%s: %llu requests in %llu cycles, %.3f requests per cycle\n", name.c_str(), kinds[k],
+                    static_cast<unsigned long long>(phases[k].requests),
+                    static_cast<unsigned long long>(phases[k].cycles),
+                    phases[k].cycles ? static_cast<double>(phases[k].requests) / phases[k].cycles : 0.0);
+    }
+    finish(name, pass);
+  };
+  auto directed = [&](const std::string& name, Directed kind, int decodes, int distance) {
+    if (!wanted(name)) return;
+    int errors_before = bench.errors;
+    uint64_t requests = 0, busy = 0;
+    bool alive = true;
+    for (int n = 0; n < decodes && alive; n++) {
+      Bench::Plan plan = make_directed(bench.rng, kind, distance);
+      alive = bench.run_decode(plan, table, requests, busy);
+    }
+    finish(name, alive && bench.errors == errors_before && requests > 0);
   };
 
+  directed("uf_same_bank", SAME_BANK, 20, 17);
+  directed("uf_finds_one_root", ONE_ROOT, 20, 9);
+  directed("uf_unions_one_root", UNIONS_ONE_ROOT, 20, 17);
+  directed("uf_root_changes", ROOT_CHANGES, 20, 17);
+  directed("uf_peel_beside_lanes", PEEL_BESIDE, 20, 9);
   run("uf_random_d3", 300, 3, 0.25, false, false);
   run("uf_random_d5", 200, 5, 0.25, false, false);
   run("uf_random_d17", 30, 17, 0.25, false, false);
+  run("uf_busy_d5", 100, 5, 0.0, false, false);
   // 70,000 decodes cross any generation tag of up to 16 bits
   run("uf_tag_wrap", 70000, 3, 0.0, true, false);
   run("uf_rate_d3", 50, 3, 0.0, false, true);

@@ -5,134 +5,136 @@
 module uf_wrap
   import cq_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                 decode_start,
-  output logic                 init_done,
+    input  logic decode_start,
+    output logic init_done,
 
-  // grow lane
-  input  logic                 lane_valid,
-  output logic                 lane_ready,
-  input  logic [1:0]           lane_op,
-  input  logic [LAYER_W-1:0]   lane_a_layer,
-  input  logic [ROW_W-1:0]     lane_a_row,
-  input  logic [KIDX_W-1:0]    lane_a_k,
-  input  logic [VERTEX_W-1:0]  lane_a_addr,
-  input  logic [LAYER_W-1:0]   lane_b_layer,
-  input  logic [ROW_W-1:0]     lane_b_row,
-  input  logic [KIDX_W-1:0]    lane_b_k,
-  input  logic [VERTEX_W-1:0]  lane_b_addr,
-  input  logic [2:0]           lane_edge,
-  output logic                 lane_rsp_valid,
-  output logic                 lane_member,
-  output logic                 lane_defect,
-  output logic [VERTEX_W-1:0]  lane_root,
-  output logic [SIZE_W-1:0]    lane_size,
-  output logic                 lane_parity,
-  output logic                 lane_boundary,
-  output logic                 lane_anchor_valid,
-  output logic [LAYER_W-1:0]   lane_anchor_layer,
-  output logic [ROW_W-1:0]     lane_anchor_row,
-  output logic [KIDX_W-1:0]    lane_anchor_k,
-  output logic [VERTEX_W-1:0]  lane_anchor_addr,
-  output logic [2:0]           lane_anchor_edge,
-  output logic [LAYER_W-1:0]   lane_lowest_layer,
-  output logic                 lane_joined,
-  output logic [2:0]           lane_active_delta,
+    // grow lanes, one field slice per lane
+    input  logic [GROW_LANES-1:0]               lane_valid,
+    output logic [GROW_LANES-1:0]               lane_ready,
+    input  logic [GROW_LANES-1:0][         1:0] lane_op,
+    input  logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_a_layer,
+    input  logic [GROW_LANES-1:0][   ROW_W-1:0] lane_a_row,
+    input  logic [GROW_LANES-1:0][  KIDX_W-1:0] lane_a_k,
+    input  logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_a_addr,
+    input  logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_b_layer,
+    input  logic [GROW_LANES-1:0][   ROW_W-1:0] lane_b_row,
+    input  logic [GROW_LANES-1:0][  KIDX_W-1:0] lane_b_k,
+    input  logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_b_addr,
+    input  logic [GROW_LANES-1:0][         2:0] lane_edge,
+    output logic [GROW_LANES-1:0]               lane_rsp_valid,
+    output logic [GROW_LANES-1:0]               lane_member,
+    output logic [GROW_LANES-1:0]               lane_defect,
+    output logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_root,
+    output logic [GROW_LANES-1:0][  SIZE_W-1:0] lane_size,
+    output logic [GROW_LANES-1:0]               lane_parity,
+    output logic [GROW_LANES-1:0]               lane_boundary,
+    output logic [GROW_LANES-1:0]               lane_anchor_valid,
+    output logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_anchor_layer,
+    output logic [GROW_LANES-1:0][   ROW_W-1:0] lane_anchor_row,
+    output logic [GROW_LANES-1:0][  KIDX_W-1:0] lane_anchor_k,
+    output logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_anchor_addr,
+    output logic [GROW_LANES-1:0][         2:0] lane_anchor_edge,
+    output logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_lowest_layer,
+    output logic [GROW_LANES-1:0]               lane_joined,
+    output logic [GROW_LANES-1:0][         2:0] lane_active_delta,
 
-  // peel find port
-  input  logic                 peel_valid,
-  output logic                 peel_ready,
-  input  logic [LAYER_W-1:0]   peel_layer,
-  input  logic [ROW_W-1:0]     peel_row,
-  input  logic [KIDX_W-1:0]    peel_k,
-  input  logic [VERTEX_W-1:0]  peel_addr,
-  output logic                 peel_rsp_valid,
-  output logic                 peel_member,
-  output logic                 peel_defect,
-  output logic [VERTEX_W-1:0]  peel_root,
-  output logic [SIZE_W-1:0]    peel_size,
-  output logic                 peel_parity,
-  output logic                 peel_boundary,
-  output logic                 peel_anchor_valid,
-  output logic [LAYER_W-1:0]   peel_anchor_layer,
-  output logic [ROW_W-1:0]     peel_anchor_row,
-  output logic [KIDX_W-1:0]    peel_anchor_k,
-  output logic [VERTEX_W-1:0]  peel_anchor_addr,
-  output logic [2:0]           peel_anchor_edge,
-  output logic [LAYER_W-1:0]   peel_lowest_layer,
-  output logic                 peel_joined,
-  output logic [2:0]           peel_active_delta
+    // peel find port
+    input  logic                peel_valid,
+    output logic                peel_ready,
+    input  logic [ LAYER_W-1:0] peel_layer,
+    input  logic [   ROW_W-1:0] peel_row,
+    input  logic [  KIDX_W-1:0] peel_k,
+    input  logic [VERTEX_W-1:0] peel_addr,
+    output logic                peel_rsp_valid,
+    output logic                peel_member,
+    output logic                peel_defect,
+    output logic [VERTEX_W-1:0] peel_root,
+    output logic [  SIZE_W-1:0] peel_size,
+    output logic                peel_parity,
+    output logic                peel_boundary,
+    output logic                peel_anchor_valid,
+    output logic [ LAYER_W-1:0] peel_anchor_layer,
+    output logic [   ROW_W-1:0] peel_anchor_row,
+    output logic [  KIDX_W-1:0] peel_anchor_k,
+    output logic [VERTEX_W-1:0] peel_anchor_addr,
+    output logic [         2:0] peel_anchor_edge,
+    output logic [ LAYER_W-1:0] peel_lowest_layer,
+    output logic                peel_joined,
+    output logic [         2:0] peel_active_delta
 );
 
   cq_uf_if uf_if ();
 
   cq_uf u_uf (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .uf_if (uf_if.uf)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .uf_if(uf_if.uf)
   );
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  cq_uf_req_t lane_req;
+  assign uf_if.decode_start = decode_start;
+  assign uf_if.lane_valid   = lane_valid;
+  assign lane_ready         = uf_if.lane_ready;
 
-  always_comb begin
-    lane_req            = '0;
-    lane_req.op         = cq_uf_op_e'(lane_op);
-    lane_req.a.layer    = lane_a_layer;
-    lane_req.a.row      = lane_a_row;
-    lane_req.a.k        = lane_a_k;
-    lane_req.a.addr     = lane_a_addr;
-    lane_req.b.layer    = lane_b_layer;
-    lane_req.b.row      = lane_b_row;
-    lane_req.b.k        = lane_b_k;
-    lane_req.b.addr     = lane_b_addr;
-    lane_req.edge_index = cq_local_edge_e'(lane_edge);
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+    cq_uf_req_t request;
+    cq_uf_rsp_t response;
+
+    always_comb begin
+      request            = '0;
+      request.op         = cq_uf_op_e'(lane_op[lane]);
+      request.a.layer    = lane_a_layer[lane];
+      request.a.row      = lane_a_row[lane];
+      request.a.k        = lane_a_k[lane];
+      request.a.addr     = lane_a_addr[lane];
+      request.b.layer    = lane_b_layer[lane];
+      request.b.row      = lane_b_row[lane];
+      request.b.k        = lane_b_k[lane];
+      request.b.addr     = lane_b_addr[lane];
+      request.edge_index = cq_local_edge_e'(lane_edge[lane]);
+    end
+
+    assign uf_if.lane_req[lane]    = request;
+    assign response                = uf_if.lane_rsp[lane];
+
+    assign lane_rsp_valid[lane]    = uf_if.lane_rsp_valid[lane];
+    assign lane_member[lane]       = response.member;
+    assign lane_defect[lane]       = response.defect;
+    assign lane_root[lane]         = response.root.root;
+    assign lane_size[lane]         = response.root.size;
+    assign lane_parity[lane]       = response.root.parity;
+    assign lane_boundary[lane]     = response.root.boundary;
+    assign lane_anchor_valid[lane] = response.root.anchor.valid;
+    assign lane_anchor_layer[lane] = response.root.anchor.vertex.layer;
+    assign lane_anchor_row[lane]   = response.root.anchor.vertex.row;
+    assign lane_anchor_k[lane]     = response.root.anchor.vertex.k;
+    assign lane_anchor_addr[lane]  = response.root.anchor.vertex.addr;
+    assign lane_anchor_edge[lane]  = response.root.anchor.edge_index;
+    assign lane_lowest_layer[lane] = response.root.lowest_layer;
+    assign lane_joined[lane]       = response.joined;
+    assign lane_active_delta[lane] = response.active_delta;
   end
 
-  assign uf_if.decode_start      = decode_start;
-  assign uf_if.lane_valid[0]     = lane_valid;
-  assign uf_if.lane_req[0]       = lane_req;
   assign uf_if.peel_valid        = peel_valid;
   assign uf_if.peel_vertex.layer = peel_layer;
   assign uf_if.peel_vertex.row   = peel_row;
   assign uf_if.peel_vertex.k     = peel_k;
   assign uf_if.peel_vertex.addr  = peel_addr;
-
-  assign init_done  = uf_if.init_done;
-  assign lane_ready = uf_if.lane_ready[0];
-  assign peel_ready = uf_if.peel_ready;
+  assign peel_ready              = uf_if.peel_ready;
+  assign init_done               = uf_if.init_done;
 
   // ---------------------------------------------------------------------------
-  // Responses
+  // Peel response
   // ---------------------------------------------------------------------------
-  cq_uf_rsp_t lane_rsp;
   cq_uf_rsp_t peel_rsp;
 
-  assign lane_rsp       = uf_if.lane_rsp[0];
-  assign peel_rsp       = uf_if.peel_rsp;
-  assign lane_rsp_valid = uf_if.lane_rsp_valid[0];
-  assign peel_rsp_valid = uf_if.peel_rsp_valid;
-
-  assign lane_member       = lane_rsp.member;
-  assign lane_defect       = lane_rsp.defect;
-  assign lane_root         = lane_rsp.root.root;
-  assign lane_size         = lane_rsp.root.size;
-  assign lane_parity       = lane_rsp.root.parity;
-  assign lane_boundary     = lane_rsp.root.boundary;
-  assign lane_anchor_valid = lane_rsp.root.anchor.valid;
-  assign lane_anchor_layer = lane_rsp.root.anchor.vertex.layer;
-  assign lane_anchor_row   = lane_rsp.root.anchor.vertex.row;
-  assign lane_anchor_k     = lane_rsp.root.anchor.vertex.k;
-  assign lane_anchor_addr  = lane_rsp.root.anchor.vertex.addr;
-  assign lane_anchor_edge  = lane_rsp.root.anchor.edge_index;
-  assign lane_lowest_layer = lane_rsp.root.lowest_layer;
-  assign lane_joined       = lane_rsp.joined;
-  assign lane_active_delta = lane_rsp.active_delta;
-
+  assign peel_rsp          = uf_if.peel_rsp;
+  assign peel_rsp_valid    = uf_if.peel_rsp_valid;
   assign peel_member       = peel_rsp.member;
   assign peel_defect       = peel_rsp.defect;
   assign peel_root         = peel_rsp.root.root;
