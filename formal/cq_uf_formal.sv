@@ -7,20 +7,21 @@ module cq_uf_formal
   import cq_uf_pkg::*;
 #(
     parameter int VERTICES   = 4,
+    parameter int LANES      = 2,
     parameter bit FROM_RESET = 1'b1
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              decode_start,
-    input logic                              lane_valid,
-    input cq_uf_op_e                         lane_op,
-    input logic [$clog2(VERTICES)-1:0]       a_index,
-    input logic [$clog2(VERTICES)-1:0]       b_index,
-    input logic [VERTICES-1:0][VERTEX_W-1:0] vertex_choice
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           decode_start,
+    input logic      [   LANES-1:0]                       lane_valid,
+    input cq_uf_op_e [   LANES-1:0]                       lane_op,
+    input logic      [   LANES-1:0][$clog2(VERTICES)-1:0] a_index,
+    input logic      [   LANES-1:0][$clog2(VERTICES)-1:0] b_index,
+    input logic      [VERTICES-1:0][        VERTEX_W-1:0] vertex_choice
 );
 
   localparam int IndexW = $clog2(VERTICES);
-  localparam int OutstandingW = UF_ENTRY_W + 2;
+  localparam int OutstandingW = UF_ENTRY_W + 3;
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -36,8 +37,9 @@ module cq_uf_formal
 
   // From reset, or from a quiet unit whose table holds any acyclic forest
   always_comb begin
-    if (FROM_RESET && !started) assume (!rst_n);
-    else assume (rst_n);
+    if (FROM_RESET && !started)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // The solver picks the vertices in the first cycle, and requests name only these
@@ -48,23 +50,27 @@ module cq_uf_formal
   assign vertex = started ? vertex_held : vertex_choice;
 
   for (genvar i = 0; i < VERTICES; i++) begin : g_vertex
-    vertex_in_table : assume property (@(posedge clk) vertex[i] < VERTEX_W'(VERTEX_MAX));
+    vertex_in_table :
+    assume property (@(posedge clk) vertex[i] < VERTEX_W'(VERTEX_MAX));
     for (genvar j = 0; j < i; j++) begin : g_distinct
-      vertices_distinct : assume property (@(posedge clk) vertex[i] != vertex[j]);
+      vertices_distinct :
+      assume property (@(posedge clk) vertex[i] != vertex[j]);
     end
   end
 
   // Layers, rows, k and edge indices only reach the anchor and the lowest
   // layer, never a parent pointer, so they are left at zero to keep the model
-  // small. The peel port is tied off because its finds enter the same
-  // in-order request table as finds on the lane port.
-  cq_uf_req_t request;
+  // small. The lowest lanes are driven, the other lanes and the peel port are
+  // tied off, because every port enters the same in-order request table.
+  cq_uf_req_t [LANES-1:0] request;
 
   always_comb begin
-    request        = '0;
-    request.op     = lane_op;
-    request.a.addr = vertex[a_index];
-    request.b.addr = vertex[b_index];
+    for (int lane = 0; lane < LANES; lane++) begin
+      request[lane]        = '0;
+      request[lane].op     = lane_op[lane];
+      request[lane].a.addr = vertex[a_index[lane]];
+      request[lane].b.addr = vertex[b_index[lane]];
+    end
   end
 
   // ===========================================================================
@@ -73,11 +79,18 @@ module cq_uf_formal
 
   cq_uf_if uf_if ();
 
-  assign uf_if.decode_start  = decode_start;
-  assign uf_if.lane_valid[0] = lane_valid;
-  assign uf_if.lane_req[0]   = request;
-  assign uf_if.peel_valid    = 1'b0;
-  assign uf_if.peel_vertex   = '0;
+  assign uf_if.decode_start = decode_start;
+  assign uf_if.lane_valid   = GROW_LANES'(lane_valid);
+  assign uf_if.peel_valid   = 1'b0;
+  assign uf_if.peel_vertex  = '0;
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+    if (lane < LANES) begin : g_driven
+      assign uf_if.lane_req[lane] = request[lane];
+    end else begin : g_tied
+      assign uf_if.lane_req[lane] = '0;
+    end
+  end
 
   cq_uf u_uf (
       .clk  (clk),
@@ -89,34 +102,48 @@ module cq_uf_formal
   // Request contract
   // ===========================================================================
 
-  logic                    lane_fire;
-  logic [OutstandingW-1:0] outstanding;
-  logic                    opened;
-  logic [    VERTICES-1:0] member;
-  logic                    held;
-  cq_uf_op_e               op_previous;
-  index_t                  a_previous;
-  index_t                  b_previous;
+  logic      [       LANES-1:0] lane_fire;
+  logic      [OutstandingW-1:0] outstanding;
+  logic      [OutstandingW-1:0] answered;
+  logic                         opened;
+  logic      [    VERTICES-1:0] member;
+  logic      [    VERTICES-1:0] member_next;
+  logic      [       LANES-1:0] held;
+  cq_uf_op_e [       LANES-1:0] op_previous;
+  index_t    [       LANES-1:0] a_previous;
+  index_t    [       LANES-1:0] b_previous;
 
-  assign lane_fire = lane_valid && uf_if.lane_ready[0];
+  assign lane_fire = lane_valid & uf_if.lane_ready[LANES-1:0];
+  assign answered  = OutstandingW'($countones(uf_if.lane_rsp_valid));
 
-  // Membership follows the accepted requests, which take effect in order
+  // Requests of one cycle take effect in lane order, so each lane sees the
+  // membership left by the lanes below it
+  always_comb begin
+    member_next = member;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_n && started && lane_valid[lane]) begin
+        if (lane_op[lane] == UF_DEFECT) assume (!member_next[a_index[lane]]);
+        if (lane_op[lane] inside {UF_UNION, UF_BOUNDARY}) assume (member_next[a_index[lane]]);
+      end
+      if (lane_fire[lane] && lane_op[lane] == UF_DEFECT) member_next[a_index[lane]] = 1'b1;
+      else if (lane_fire[lane] && lane_op[lane] == UF_UNION) member_next[b_index[lane]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
       opened      <= 1'b0;
       member      <= '0;
-      held        <= 1'b0;
+      held        <= '0;
     end else begin
-      outstanding <= outstanding + OutstandingW'(lane_fire) - OutstandingW'(uf_if.lane_rsp_valid[0]);
-      held        <= lane_valid && !uf_if.lane_ready[0];
+      outstanding <= outstanding + OutstandingW'($countones(lane_fire)) - answered;
+      held        <= lane_valid & ~uf_if.lane_ready[LANES-1:0];
       if (decode_start) begin
         opened <= 1'b1;
         member <= '0;
-      end else if (lane_fire && lane_op == UF_DEFECT) begin
-        member[a_index] <= 1'b1;
-      end else if (lane_fire && lane_op == UF_UNION) begin
-        member[b_index] <= 1'b1;
+      end else begin
+        member <= member_next;
       end
     end
     op_previous <= lane_op;
@@ -126,13 +153,15 @@ module cq_uf_formal
 
   always_comb begin
     if (rst_n && started) begin
-      if (held) assume (lane_valid && lane_op == op_previous && a_index == a_previous
-                        && b_index == b_previous);
-      if (decode_start) assume (!lane_valid && !held && outstanding == '0);
-      if (!opened) assume (!lane_valid);
-      assume (32'(a_index) < VERTICES && 32'(b_index) < VERTICES);
-      if (lane_valid && lane_op == UF_DEFECT) assume (!member[a_index]);
-      if (lane_valid && lane_op inside {UF_UNION, UF_BOUNDARY}) assume (member[a_index]);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (held[lane]) begin
+          assume (lane_valid[lane] && lane_op[lane] == op_previous[lane]
+                  && a_index[lane] == a_previous[lane] && b_index[lane] == b_previous[lane]);
+        end
+        assume (32'(a_index[lane]) < VERTICES && 32'(b_index[lane]) < VERTICES);
+      end
+      if (decode_start) assume (lane_valid == '0 && held == '0 && outstanding == '0);
+      if (!opened) assume (lane_valid == '0);
     end
   end
 
@@ -236,7 +265,8 @@ module cq_uf_formal
   end
 
   for (genvar i = 0; i < VERTICES; i++) begin : g_check
-    chain_reaches_root : assert property (@(posedge clk) !checking || reaches_root[i]);
+    chain_reaches_root :
+    assert property (@(posedge clk) !checking || reaches_root[i]);
   end
 
   // ===========================================================================
@@ -253,8 +283,8 @@ module cq_uf_formal
         assume (u_uf.init_done && !u_uf.advance_pending && u_uf.count == '0
                 && u_uf.head == u_uf.tail
                 && !u_uf.u_commit.writes[0].valid && !u_uf.u_commit.writes[1].valid
-                && !u_uf.u_commit.rsp_valid && u_uf.since_previous != UF_TAG_W'(UF_GEN_LIMIT));
-        assume (opened && !held && outstanding == '0);
+                && u_uf.rsp_valid == '0 && u_uf.since_previous != UF_TAG_W'(UF_GEN_LIMIT));
+        assume (opened && held == '0 && outstanding == '0);
         for (int i = 0; i < VERTICES; i++) begin
           assume (reaches_root[i] && member[i] == live[i]
                   && (!shadow[i].member || shadow[i].tag == generation));
@@ -309,13 +339,14 @@ module cq_uf_formal
 
   logic roots_linked;
 
-  assign roots_linked = u_uf.commit && u_uf.u_commit.head_req.op == UF_UNION
+  assign roots_linked = u_uf.head_commit && u_uf.u_commit.head_req.op == UF_UNION
                       && u_uf.u_commit.root[0] && u_uf.u_commit.root[1]
                       && u_uf.u_commit.side_vertex[0] != u_uf.u_commit.side_vertex[1];
 
   // From a forest the link is asked for while a chain of two children exists
   if (FROM_RESET) begin : g_reset_cover
-    roots_linked_seen : cover property (@(posedge clk) checking && roots_linked);
+    roots_linked_seen :
+    cover property (@(posedge clk) checking && roots_linked);
   end else begin : g_forest_cover
     logic deep_chain;
 
@@ -326,7 +357,8 @@ module cq_uf_formal
       end
     end
 
-    deep_chain_linked : cover property (@(posedge clk) checking && deep_chain && roots_linked);
+    deep_chain_linked :
+    cover property (@(posedge clk) checking && deep_chain && roots_linked);
   end
 
 endmodule

@@ -182,6 +182,9 @@ module cq_uf
 
   logic         [  UF_BANKS-1:0]                  read_valid;
   logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id;
+  logic         [  UF_BANKS-1:0]                  issued_valid;
+  logic         [  UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word;
+  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] issued_id;
   logic         [  UF_BANKS-1:0]                  return_valid;
   logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] return_id;
   cq_uf_word_t  [  UF_BANKS-1:0]                  return_word;
@@ -219,6 +222,9 @@ module cq_uf
           .read_request(walker_request[Walker]),
           .current     (walker_current[Walker]),
           .read_grant  (walker_grant[Walker]),
+          .issued_valid(issued_valid),
+          .issued_word (issued_word),
+          .issued_id   (issued_id),
           .return_valid(return_valid),
           .return_id   (return_id),
           .return_word (return_word),
@@ -306,6 +312,9 @@ module cq_uf
         .read_valid   (read_valid[bank]),
         .read_word    (uf_word(walker_current[read_id[bank]])),
         .read_id      (read_id[bank]),
+        .issued_valid (issued_valid[bank]),
+        .issued_word  (issued_word[bank]),
+        .issued_id    (issued_id[bank]),
         .return_valid (return_valid[bank]),
         .return_id    (return_id[bank]),
         .return_word  (return_word[bank]),

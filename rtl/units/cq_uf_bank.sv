@@ -13,6 +13,9 @@ module cq_uf_bank
     input  logic                          read_valid,
     input  logic        [  UF_WORD_W-1:0] read_word,
     input  logic        [UF_WALKER_W-1:0] read_id,
+    output logic                          issued_valid,
+    output logic        [  UF_WORD_W-1:0] issued_word,
+    output logic        [UF_WALKER_W-1:0] issued_id,
     output logic                          return_valid,
     output logic        [UF_WALKER_W-1:0] return_id,
     output cq_uf_word_t                   return_word,
@@ -141,6 +144,11 @@ module cq_uf_bank
     data_scrub    <= pipe_scrub[1];
     data_id       <= pipe_id[1];
   end
+
+  // The read in the macro this cycle, for walkers that wait on the same word
+  assign issued_valid   = pipe_valid[0] && !pipe_scrub[0];
+  assign issued_word    = ram_read_word;
+  assign issued_id      = pipe_id[0];
 
   assign return_valid   = data_valid && !data_scrub;
   assign return_id      = data_id;

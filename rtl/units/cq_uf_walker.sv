@@ -17,6 +17,9 @@ module cq_uf_walker
     output logic                                         read_request,
     output logic         [VERTEX_W-1:0]                  current,
     input  logic                                         read_grant,
+    input  logic         [UF_BANKS-1:0]                  issued_valid,
+    input  logic         [UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word,
+    input  logic         [UF_BANKS-1:0][UF_WALKER_W-1:0] issued_id,
     input  logic         [UF_BANKS-1:0]                  return_valid,
     input  logic         [UF_BANKS-1:0][UF_WALKER_W-1:0] return_id,
     input  cq_uf_word_t  [UF_BANKS-1:0]                  return_word,
@@ -33,15 +36,18 @@ module cq_uf_walker
   // State
   // ===========================================================================
 
-  cq_uf_walk_e                 state;
-  logic        [ VERTEX_W-1:0] cursor;
-  cq_uf_word_t                 held;
-  logic                        known;
-  logic                        halving;
-  logic        [ VERTEX_W-1:0] previous;
-  logic                        previous_defect;
-  logic                        first;
-  logic        [UF_BANK_W-1:0] bank;
+  cq_uf_walk_e                   state;
+  logic        [   VERTEX_W-1:0] cursor;
+  cq_uf_word_t                   held;
+  logic                          known;
+  logic                          halving;
+  logic        [   VERTEX_W-1:0] previous;
+  logic                          previous_defect;
+  logic                          first;
+  logic        [  UF_BANK_W-1:0] bank;
+  logic                          aged;
+  logic                          shared;
+  logic        [UF_WALKER_W-1:0] leader;
 
   assign bank         = uf_bank(cursor);
   assign current      = cursor;
@@ -90,8 +96,14 @@ module cq_uf_walker
     end
   end
 
-  assign returned = (state == WALK_WAIT) && return_valid[bank]
-                  && (return_id[bank] == UF_WALKER_W'(ID));
+  // A walker that has waited a full cycle for a word takes the data of
+  // another walker's read of that word, issued no earlier than its own wait
+  // began, so every commit write since then is still seen by its snoop.
+  assign shared   = (state == WALK_READ) && aged && !read_grant && issued_valid[bank]
+                  && (issued_word[bank] == uf_word(
+      cursor
+  ));
+  assign returned = (state == WALK_WAIT) && return_valid[bank] && (return_id[bank] == leader);
 
   always_comb begin
     if (snoop_hit) observed = snoop_word;
@@ -113,6 +125,19 @@ module cq_uf_walker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      aged <= 1'b0;
+    end else begin
+      aged <= !start && (state == WALK_READ) && !read_grant && !shared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_grant) leader <= UF_WALKER_W'(ID);
+    else if (shared) leader <= issued_id[bank];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       state   <= WALK_IDLE;
       known   <= 1'b0;
       halving <= 1'b0;
@@ -128,7 +153,7 @@ module cq_uf_walker
     end else begin
       unique case (state)
         WALK_READ: begin
-          if (read_grant) state <= WALK_WAIT;
+          if (read_grant || shared) state <= WALK_WAIT;
           if (snoop_hit) known <= 1'b1;
         end
 
