@@ -172,12 +172,11 @@ are zero on time edges.
 3.5 Root table requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``cq_uf_if`` has ``GROW_LANES`` request ports for growth and one find port
-for peel. ``decode_start`` pulses once before the first request of a
+``cq_uf_if`` has ``GROW_LANES`` (4) request ports for growth and one find
+port for peel. ``decode_start`` pulses once before the first request of a
 decode, with no request in flight, and makes every vertex a non-member
 without touching the RAM. ``init_done`` rises after the sweep that follows
-reset and stays high. Requests on one port complete in order with a
-response each. The operations are listed below.
+reset and stays high. The operations are listed below.
 
 .. list-table:: Root table operations
    :header-rows: 1
@@ -205,10 +204,63 @@ response each. The operations are listed below.
 
 ``active_delta`` is the change in the number of active clusters, so
 ``cq_grow`` keeps the running count without reading roots. A request
-waiting for ready is held stable. The peel port
-takes finds only. A union or boundary request whose ``a`` is not a member
-answers ``member`` low and changes nothing, and a defect request must name
-a non-member. ``defect`` in a response is the defect bit of ``a``.
+waiting for ready is held stable. The peel port takes finds only. A union
+or boundary request whose ``a`` is not a member answers ``member`` low and
+changes nothing, and a defect request must name a non-member. ``defect`` in
+a response is the defect bit of ``a``.
+
+Requests take effect in the order they are accepted. Requests accepted in
+one cycle take effect in ascending port order, lane 0 first and the peel
+port last. Each response reports the state right after its own request took
+effect, as if the requests had been applied one at a time in that order.
+Requests on one port complete in order with a response each, and a port
+gets at most one response per cycle.
+
+Every port is ready while the request table of 32 entries has room for a
+request on every port and no generation change is pending, so ready never
+depends on valid. The requests of one cycle take consecutive entries. Each
+entry walks its operands to their roots with path halving, ``a`` always and
+``b`` for a union, and the entries commit in table order. Defect, union and
+boundary requests commit one per cycle at the head of the table, as the
+commit stage is the only writer of roots and new members. A find at the
+head commits together with the finds behind it, up to one per port, as
+long as each of them has reached its root, because a group of finds writes
+nothing. ``cq_grow`` keeps the kinds apart (defects while loading, finds in
+a pass, unions and boundary requests in the union phase, finds only on the
+peel port), so finds run up to five per cycle and unions one per cycle. A
+mix of kinds gives the same responses at a lower rate.
+
+The conflicts between requests in flight are resolved as listed below.
+
+.. list-table:: Root table serialization
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Conflict
+     - Resolution
+   * - walks on one bank in one cycle
+     - The bank reads for the oldest entry, and the others wait.
+   * - walks waiting on one word
+     - A walk that has waited a full cycle for a word takes the data of
+       another entry's read of that word, so finds that meet at one root
+       share its reads.
+   * - finds that end at one root
+     - They commit in one group and report the same root state.
+   * - unions on one root
+     - They commit in consecutive cycles in acceptance order. Each one
+       takes the root words written by the commit before it from the two
+       write slots, ahead of the RAM.
+   * - a root linked under another root after a walk found it
+     - The root is locked out of the commit, and the walk follows the new
+       parent from the next cycle (from the write slot, without a read,
+       when that commit wrote the parent). A union commits only on roots
+       that are current.
+   * - two commit writes in one bank
+     - The second write waits one cycle, and nothing commits in that
+       cycle.
+   * - path halving writes in one bank
+     - One per cycle goes to a two-entry buffer of the bank, and the rest
+       are dropped, as halving only shortens paths.
 
 The table has eight banks of ``VERTEX_MAX/8`` words. Vertex ``a`` sits at
 word ``a >> 3`` of bank ``(a + S*(a >> 3)) mod 8``, where ``S`` is the
@@ -269,3 +321,22 @@ macros of at most 1,024 words and build arrays of at most 4,096 bits from
 flops. Per-decode state is made valid by generation tags, never by sweeping
 a RAM, and every RAM whose contents steer control is swept once after
 reset.
+
+The reset sweep of the root table writes one word of every bank per cycle.
+Its lengths are listed below.
+
+.. list-table:: Root table reset sweep
+   :header-rows: 1
+
+   * - ``MAX_DISTANCE``
+     - Words per bank
+     - Sweep
+     - ``init_done`` after reset
+   * - 17
+     - 612
+     - 612 cycles
+     - 613 cycles
+   * - 5
+     - 15
+     - 15 cycles
+     - 16 cycles

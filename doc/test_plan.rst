@@ -211,13 +211,36 @@ The root table tests are listed below.
 
    * - Test
      - Covers
+   * - ``uf_same_bank``
+     - Groups of four finds, unions or boundary requests whose ``a`` lies
+       in one bank, offered on the four lanes in one cycle.
+   * - ``uf_finds_one_root``
+     - Groups of four finds on the members of one cluster.
+   * - ``uf_unions_one_root``
+     - Groups of four unions of one cluster with new vertices and new
+       singletons.
+   * - ``uf_root_changes``
+     - Lane 0 links the root of ``x`` under a larger cluster while lanes 1
+       to 3 send a union, a boundary request and a find that use that root
+       in the same cycle.
+   * - ``uf_peel_beside_lanes``
+     - Peel finds beside unions, boundary requests and finds on the lanes.
    * - ``uf_random_d3``, ``_d5``, ``_d17``
-     - Random defect, find, union and boundary requests with finds on the
-       peel port, at several defect densities.
+     - Random defect, find, union and boundary requests on the four lanes
+       with finds on the peel port, at several defect densities, one lane
+       in four idle on average.
+   * - ``uf_busy_d5``
+     - The same at d = 5 with every lane offering in every cycle.
    * - ``uf_tag_wrap``
      - 70,000 decodes, enough to wrap any generation tag of up to 16 bits.
    * - ``uf_rate_d3``, ``_d5``, ``_d17``
-     - Requests per cycle at full offered load.
+     - Requests per cycle with every lane offering in every cycle, in the
+       phases of ``cq_grow`` (defects, unions and boundary requests, finds,
+       then finds on the lanes and the peel port), for the whole decode and
+       for each phase.
+
+Every test runs against the sequential reference of the bench, which
+applies the requests of one cycle in port order.
 
 3 Measurement Targets
 ---------------------
@@ -272,7 +295,8 @@ The cover points are ``cover property`` statements of the checker
 builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register and fusion queue
-handshake of ``cq_grow``. The cover points are listed below.
+handshake of ``cq_grow`` and the head of the commit stage of ``cq_uf``. The
+cover points are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -331,6 +355,23 @@ handshake of ``cq_grow``. The cover points are listed below.
    * - ``cover_carry_epoch_closure``
      - Peeling an epoch closure carries a time-boundary edge into the next
        epoch.
+   * - ``cover_uf_two_lanes_one_bank``
+     - Two lane requests whose ``a`` lies in one root table bank are
+       accepted in one cycle.
+   * - ``cover_uf_four_lanes_one_bank``
+     - Four lane requests whose ``a`` lies in one bank are accepted in one
+       cycle.
+   * - ``cover_uf_finds_one_root``
+     - Two finds answered in one cycle end at one root.
+   * - ``cover_uf_union_replayed``
+     - The union at the head of the commit stage waits because a root it
+       found was linked under another root since.
+   * - ``cover_uf_union_forwarded``
+     - A union commits on a root word written by the commit of the cycle
+       before.
+   * - ``cover_uf_peel_meets_lane``
+     - A peel find and a lane request in one bank are accepted in one
+       cycle.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

@@ -7,17 +7,19 @@ module cq_uf_formal
   import cq_uf_pkg::*;
 #(
     parameter int VERTICES   = 4,
-    parameter int LANES      = 2,
+    parameter int LANES      = 1,
     parameter bit FROM_RESET = 1'b1
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           decode_start,
-    input logic      [   LANES-1:0]                       lane_valid,
-    input cq_uf_op_e [   LANES-1:0]                       lane_op,
-    input logic      [   LANES-1:0][$clog2(VERTICES)-1:0] a_index,
-    input logic      [   LANES-1:0][$clog2(VERTICES)-1:0] b_index,
-    input logic      [VERTICES-1:0][        VERTEX_W-1:0] vertex_choice
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   decode_start,
+    input logic      [           LANES-1:0]                       lane_valid,
+    input cq_uf_op_e [           LANES-1:0]                       lane_op,
+    input logic      [           LANES-1:0][$clog2(VERTICES)-1:0] a_index,
+    input logic      [           LANES-1:0][$clog2(VERTICES)-1:0] b_index,
+    input logic                                                   peel_valid,
+    input logic      [$clog2(VERTICES)-1:0]                       peel_index,
+    input logic      [        VERTICES-1:0][        VERTEX_W-1:0] vertex_choice
 );
 
   localparam int IndexW = $clog2(VERTICES);
@@ -60,8 +62,8 @@ module cq_uf_formal
 
   // Layers, rows, k and edge indices only reach the anchor and the lowest
   // layer, never a parent pointer, so they are left at zero to keep the model
-  // small. The lowest lanes are driven, the other lanes and the peel port are
-  // tied off, because every port enters the same in-order request table.
+  // small. Lane 0 and the peel port are driven and the other lanes are tied
+  // off, because every port enters the same in-order request table.
   cq_uf_req_t [LANES-1:0] request;
 
   always_comb begin
@@ -81,8 +83,12 @@ module cq_uf_formal
 
   assign uf_if.decode_start = decode_start;
   assign uf_if.lane_valid   = GROW_LANES'(lane_valid);
-  assign uf_if.peel_valid   = 1'b0;
-  assign uf_if.peel_vertex  = '0;
+  assign uf_if.peel_valid   = peel_valid;
+
+  always_comb begin
+    uf_if.peel_vertex      = '0;
+    uf_if.peel_vertex.addr = vertex[peel_index];
+  end
 
   for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
     if (lane < LANES) begin : g_driven
@@ -109,12 +115,16 @@ module cq_uf_formal
   logic      [    VERTICES-1:0] member;
   logic      [    VERTICES-1:0] member_next;
   logic      [       LANES-1:0] held;
+  logic                         peel_fire;
+  logic                         peel_held;
+  index_t                       peel_previous;
   cq_uf_op_e [       LANES-1:0] op_previous;
   index_t    [       LANES-1:0] a_previous;
   index_t    [       LANES-1:0] b_previous;
 
   assign lane_fire = lane_valid & uf_if.lane_ready[LANES-1:0];
-  assign answered  = OutstandingW'($countones(uf_if.lane_rsp_valid));
+  assign peel_fire = peel_valid && uf_if.peel_ready;
+  assign answered  = OutstandingW'($countones({uf_if.lane_rsp_valid, uf_if.peel_rsp_valid}));
 
   // Requests of one cycle take effect in lane order, so each lane sees the
   // membership left by the lanes below it
@@ -136,9 +146,11 @@ module cq_uf_formal
       opened      <= 1'b0;
       member      <= '0;
       held        <= '0;
+      peel_held   <= 1'b0;
     end else begin
-      outstanding <= outstanding + OutstandingW'($countones(lane_fire)) - answered;
+      outstanding <= outstanding + OutstandingW'($countones({lane_fire, peel_fire})) - answered;
       held        <= lane_valid & ~uf_if.lane_ready[LANES-1:0];
+      peel_held   <= peel_valid && !uf_if.peel_ready;
       if (decode_start) begin
         opened <= 1'b1;
         member <= '0;
@@ -147,8 +159,9 @@ module cq_uf_formal
       end
     end
     op_previous <= lane_op;
-    a_previous  <= a_index;
-    b_previous  <= b_index;
+    peel_previous <= peel_index;
+    a_previous <= a_index;
+    b_previous <= b_index;
   end
 
   always_comb begin
@@ -160,8 +173,12 @@ module cq_uf_formal
         end
         assume (32'(a_index[lane]) < VERTICES && 32'(b_index[lane]) < VERTICES);
       end
-      if (decode_start) assume (lane_valid == '0 && held == '0 && outstanding == '0);
-      if (!opened) assume (lane_valid == '0);
+      if (peel_held) assume (peel_valid && peel_index == peel_previous);
+      assume (32'(peel_index) < VERTICES);
+      if (decode_start) begin
+        assume (lane_valid == '0 && held == '0 && !peel_valid && !peel_held && outstanding == '0);
+      end
+      if (!opened) assume (lane_valid == '0 && !peel_valid);
     end
   end
 
@@ -284,7 +301,7 @@ module cq_uf_formal
                 && u_uf.head == u_uf.tail
                 && !u_uf.u_commit.writes[0].valid && !u_uf.u_commit.writes[1].valid
                 && u_uf.rsp_valid == '0 && u_uf.since_previous != UF_TAG_W'(UF_GEN_LIMIT));
-        assume (opened && held == '0 && outstanding == '0);
+        assume (opened && held == '0 && !peel_held && outstanding == '0);
         for (int i = 0; i < VERTICES; i++) begin
           assume (reaches_root[i] && member[i] == live[i]
                   && (!shadow[i].member || shadow[i].tag == generation));

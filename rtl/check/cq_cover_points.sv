@@ -32,14 +32,14 @@ module cq_cover_points
     input logic              m_axis_tlast,
 
     // arming, banks and status events
-    input logic                          claim,
-    input logic                          activate,
-    input logic                          pending_bank,
-    input logic                          active_bank,
-    input logic       [       1:0][DIST_W-1:0] bank_distance,
-    input logic                          reject,
-    input cq_reject_e                    reject_reason,
-    input logic       [ERR_BITS-1:0]     error_events,
+    input logic                                  claim,
+    input logic                                  activate,
+    input logic                                  pending_bank,
+    input logic                                  active_bank,
+    input logic       [         1:0][DIST_W-1:0] bank_distance,
+    input logic                                  reject,
+    input cq_reject_e                            reject_reason,
+    input logic       [ERR_BITS-1:0]             error_events,
 
     // descriptor queue head
     input logic     desc_valid,
@@ -47,25 +47,41 @@ module cq_cover_points
     input cq_desc_t desc,
 
     // engines
-    input logic         [GRAPHS-1:0]                   grow_valid,
-    input logic         [GRAPHS-1:0]                   grow_ready,
-    input cq_geometry_t [GRAPHS-1:0]                   grow_geometry,
-    input logic         [GRAPHS-1:0]                   peel_valid,
-    input cq_geometry_t [GRAPHS-1:0]                   peel_geometry,
-    input logic         [GRAPHS-1:0]                   peel_done,
-    input logic         [GRAPHS-1:0]                   carry_valid,
-    input logic         [GRAPHS-1:0]                   carry_ready,
-    input logic         [GRAPHS-1:0]                   toggle_valid,
-    input logic         [GRAPHS-1:0]                   toggle_ready,
-    input logic         [GRAPHS-1:0][     LAYER_W-1:0] toggle_layer,
-    input logic         [GRAPHS-1:0][       ROW_W-1:0] toggle_row,
-    input logic         [GRAPHS-1:0][       COL_W-1:0] toggle_col,
-    input logic         [GRAPHS-1:0]                   decode_start,
-    input logic         [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp_valid,
-    input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
-    input logic         [GRAPHS-1:0][             3:0] grow_state,
-    input logic         [GRAPHS-1:0]                   event_push_valid,
-    input logic         [GRAPHS-1:0]                   event_push_ready
+    input logic         [GRAPHS-1:0]                 grow_valid,
+    input logic         [GRAPHS-1:0]                 grow_ready,
+    input cq_geometry_t [GRAPHS-1:0]                 grow_geometry,
+    input logic         [GRAPHS-1:0]                 peel_valid,
+    input cq_geometry_t [GRAPHS-1:0]                 peel_geometry,
+    input logic         [GRAPHS-1:0]                 peel_done,
+    input logic         [GRAPHS-1:0]                 carry_valid,
+    input logic         [GRAPHS-1:0]                 carry_ready,
+    input logic         [GRAPHS-1:0]                 toggle_valid,
+    input logic         [GRAPHS-1:0]                 toggle_ready,
+    input logic         [GRAPHS-1:0][   LAYER_W-1:0] toggle_layer,
+    input logic         [GRAPHS-1:0][     ROW_W-1:0] toggle_row,
+    input logic         [GRAPHS-1:0][     COL_W-1:0] toggle_col,
+    input logic         [GRAPHS-1:0]                 decode_start,
+    input logic         [GRAPHS-1:0][GROW_LANES-1:0] uf_rsp_valid,
+    input cq_uf_rsp_t   [GRAPHS-1:0][GROW_LANES-1:0] uf_rsp,
+    input logic         [GRAPHS-1:0][           3:0] grow_state,
+    input logic         [GRAPHS-1:0]                 event_push_valid,
+    input logic         [GRAPHS-1:0]                 event_push_ready,
+
+    // root table ports and commit stage
+    input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_valid,
+    input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_ready,
+    input cq_uf_req_t [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_req,
+    input logic       [GRAPHS-1:0]                 uf_peel_valid,
+    input logic       [GRAPHS-1:0]                 uf_peel_ready,
+    input cq_vertex_t [GRAPHS-1:0]                 uf_peel_vertex,
+    input logic       [GRAPHS-1:0]                 uf_peel_rsp_valid,
+    input cq_uf_rsp_t [GRAPHS-1:0]                 uf_peel_rsp,
+    input logic       [GRAPHS-1:0]                 uf_head_valid,
+    input cq_uf_op_e  [GRAPHS-1:0]                 uf_head_op,
+    input logic       [GRAPHS-1:0]                 uf_head_commit,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_done,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_stale,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_forward
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -185,9 +201,9 @@ module cq_cover_points
     // -------------------------------------------------------------------------
     // Decode in flight and the geometry being peeled
     // -------------------------------------------------------------------------
-    logic [DIST_W-1:0] peel_distance;
-    cq_top_e           peel_top;
-    logic              peel_closure;
+    logic    [DIST_W-1:0] peel_distance;
+    cq_top_e              peel_top;
+    logic                 peel_closure;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -213,18 +229,18 @@ module cq_cover_points
 
     assign carry_fire = carry_valid[g] && carry_ready[g];
     assign carry_normal[g] = carry_fire && !peel_closure && peel_top == TOP_OPEN_DISCARD;
-    assign carry_epoch[g]  = carry_fire && peel_top == TOP_OPEN_CARRY;
+    assign carry_epoch[g] = carry_fire && peel_top == TOP_OPEN_CARRY;
 
     // -------------------------------------------------------------------------
     // Frame word of each toggle
     // -------------------------------------------------------------------------
     // The X graph corrects the Z frame, which follows the d*d X-frame bits
-    logic                toggle_fire;
-    int unsigned         toggle_bit;
-    logic [BEAT_IDX_W-1:0] toggle_word;
-    logic                last_toggle;
-    logic [LAYER_W-1:0]  last_layer;
-    logic [BEAT_IDX_W-1:0] last_word;
+    logic                         toggle_fire;
+    int unsigned                  toggle_bit;
+    logic        [BEAT_IDX_W-1:0] toggle_word;
+    logic                         last_toggle;
+    logic        [   LAYER_W-1:0] last_layer;
+    logic        [BEAT_IDX_W-1:0] last_word;
 
     assign toggle_fire = toggle_valid[g] && toggle_ready[g];
 
@@ -262,9 +278,9 @@ module cq_cover_points
     // it, so the table stays exact for every vertex that is still a root.
     localparam int AnchorKeyW = VERTEX_W + 3;
 
-    logic [VERTEX_MAX-1:0] root_known;
-    logic [VERTEX_MAX-1:0] root_anchored;
-    logic [AnchorKeyW-1:0] root_anchor [VERTEX_MAX];
+    logic [VERTEX_MAX-1:0]                 root_known;
+    logic [VERTEX_MAX-1:0]                 root_anchored;
+    logic [AnchorKeyW-1:0]                 root_anchor   [VERTEX_MAX];
 
     logic [GROW_LANES-1:0]                 rsp_member;
     logic [GROW_LANES-1:0]                 rsp_in_range;
@@ -272,10 +288,10 @@ module cq_cover_points
     logic [GROW_LANES-1:0][AnchorKeyW-1:0] rsp_anchor;
 
     for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
-      assign rsp_member[lane]   = uf_rsp_valid[g][lane] && uf_rsp[g][lane].member;
-      assign rsp_root[lane]     = uf_rsp[g][lane].root.root;
+      assign rsp_member[lane] = uf_rsp_valid[g][lane] && uf_rsp[g][lane].member;
+      assign rsp_root[lane] = uf_rsp[g][lane].root.root;
       assign rsp_in_range[lane] = int'(rsp_root[lane]) < VERTEX_MAX;
-      assign rsp_anchor[lane]   = {
+      assign rsp_anchor[lane] = {
         uf_rsp[g][lane].root.anchor.vertex.addr, uf_rsp[g][lane].root.anchor.edge_index
       };
 
@@ -455,6 +471,88 @@ module cq_cover_points
   cover property (|carry_epoch);
 
   // ===========================================================================
+  // Root table conflicts
+  // ===========================================================================
+  logic [GRAPHS-1:0] uf_two_lanes_bank;
+  logic [GRAPHS-1:0] uf_four_lanes_bank;
+  logic [GRAPHS-1:0] uf_finds_one_root;
+  logic [GRAPHS-1:0] uf_union_replay;
+  logic [GRAPHS-1:0] uf_union_forward;
+  logic [GRAPHS-1:0] uf_peel_lane_bank;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
+    logic [GROW_LANES-1:0]               lane_fire;
+    logic [GROW_LANES-1:0][         2:0] lane_bank;
+    logic                                peel_fire;
+    logic [           2:0]               peel_bank;
+    logic [  GROW_LANES:0]               answer;
+    logic [  GROW_LANES:0][VERTEX_W-1:0] answer_root;
+
+    assign peel_fire = uf_peel_valid[g] && uf_peel_ready[g];
+    assign peel_bank = cq_uf_pkg::uf_bank(uf_peel_vertex[g].addr);
+
+    for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+      assign lane_fire[lane]   = uf_lane_valid[g][lane] && uf_lane_ready[g][lane];
+      assign lane_bank[lane]   = cq_uf_pkg::uf_bank(uf_lane_req[g][lane].a.addr);
+      assign answer[lane]      = uf_rsp_valid[g][lane] && uf_rsp[g][lane].member;
+      assign answer_root[lane] = uf_rsp[g][lane].root.root;
+    end
+
+    assign answer[GROW_LANES]      = uf_peel_rsp_valid[g] && uf_peel_rsp[g].member;
+    assign answer_root[GROW_LANES] = uf_peel_rsp[g].root.root;
+
+    // Only finds are answered together, so two answers in one cycle naming
+    // one root are finds that ended there
+    always_comb begin
+      uf_two_lanes_bank[g]  = 1'b0;
+      uf_four_lanes_bank[g] = &lane_fire;
+      uf_finds_one_root[g]  = 1'b0;
+      uf_peel_lane_bank[g]  = 1'b0;
+      for (int first = 0; first < GROW_LANES; first++) begin
+        if (lane_fire[first] && lane_bank[first] != lane_bank[0]) uf_four_lanes_bank[g] = 1'b0;
+        if (peel_fire && lane_fire[first] && lane_bank[first] == peel_bank) begin
+          uf_peel_lane_bank[g] = 1'b1;
+        end
+        for (int second = first + 1; second < GROW_LANES; second++) begin
+          if (lane_fire[first] && lane_fire[second] && lane_bank[first] == lane_bank[second]) begin
+            uf_two_lanes_bank[g] = 1'b1;
+          end
+        end
+      end
+      for (int first = 0; first <= GROW_LANES; first++) begin
+        for (int second = first + 1; second <= GROW_LANES; second++) begin
+          if (answer[first] && answer[second] && answer_root[first] == answer_root[second]) begin
+            uf_finds_one_root[g] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign uf_union_replay[g] = uf_head_valid[g] && uf_head_op[g] == UF_UNION &&
+        |(uf_side_done[g] & uf_side_stale[g]);
+    assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
+        |uf_side_forward[g];
+  end
+
+  cover_uf_two_lanes_one_bank :
+  cover property (|uf_two_lanes_bank);
+
+  cover_uf_four_lanes_one_bank :
+  cover property (|uf_four_lanes_bank);
+
+  cover_uf_finds_one_root :
+  cover property (|uf_finds_one_root);
+
+  cover_uf_union_replayed :
+  cover property (|uf_union_replay);
+
+  cover_uf_union_forwarded :
+  cover property (|uf_union_forward);
+
+  cover_uf_peel_meets_lane :
+  cover property (|uf_peel_lane_bank);
+
+  // ===========================================================================
   // Frames and output
   // ===========================================================================
   cover_toggle_same_word :
@@ -466,31 +564,31 @@ module cq_cover_points
 endmodule
 
 bind cq_top cq_cover_points u_cover_points (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .paddr           (paddr),
-    .pwdata          (pwdata),
-    .pstrb           (pstrb),
-    .pready          (pready),
-    .pslverr         (pslverr),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tlast    (s_axis_tlast),
-    .m_axis_tvalid   (m_axis_tvalid),
-    .m_axis_tready   (m_axis_tready),
-    .m_axis_tdata    (m_axis_tdata),
-    .m_axis_tlast    (m_axis_tlast),
-    .claim           (arm_if.claim),
-    .activate        (arm_if.activate),
-    .pending_bank    (arm_if.pending_bank),
-    .active_bank     (bank_if.active_bank),
-    .bank_distance   ({bank_if.bank[1].distance, bank_if.bank[0].distance}),
-    .reject          (status_if.reject),
-    .reject_reason   (status_if.reject_reason),
-    .error_events    ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tlast(s_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tlast(m_axis_tlast),
+    .claim(arm_if.claim),
+    .activate(arm_if.activate),
+    .pending_bank(arm_if.pending_bank),
+    .active_bank(bank_if.active_bank),
+    .bank_distance({bank_if.bank[1].distance, bank_if.bank[0].distance}),
+    .reject(status_if.reject),
+    .reject_reason(status_if.reject_reason),
+    .error_events({
       status_if.activation,
       status_if.backpressure,
       status_if.reject,
@@ -499,26 +597,40 @@ bind cq_top cq_cover_points u_cover_points (
       status_if.gap,
       status_if.dropped
     }),
-    .desc_valid      (desc_if.valid),
-    .desc_ready      (desc_if.ready),
-    .desc            (desc_if.desc),
-    .grow_valid      ({grow_defect_if[1].valid, grow_defect_if[0].valid}),
-    .grow_ready      ({grow_defect_if[1].ready, grow_defect_if[0].ready}),
-    .grow_geometry   ({grow_defect_if[1].geometry, grow_defect_if[0].geometry}),
-    .peel_valid      ({peel_defect_if[1].valid, peel_defect_if[0].valid}),
-    .peel_geometry   ({peel_defect_if[1].geometry, peel_defect_if[0].geometry}),
-    .peel_done       ({peel_defect_if[1].done, peel_defect_if[0].done}),
-    .carry_valid     ({carry_if[1].valid, carry_if[0].valid}),
-    .carry_ready     ({carry_if[1].ready, carry_if[0].ready}),
-    .toggle_valid    ({correction_if[1].valid, correction_if[0].valid}),
-    .toggle_ready    ({correction_if[1].ready, correction_if[0].ready}),
-    .toggle_layer    ({correction_if[1].layer, correction_if[0].layer}),
-    .toggle_row      ({correction_if[1].qubit_row, correction_if[0].qubit_row}),
-    .toggle_col      ({correction_if[1].qubit_col, correction_if[0].qubit_col}),
-    .decode_start    ({uf_if[1].decode_start, uf_if[0].decode_start}),
-    .uf_rsp_valid    ({uf_if[1].lane_rsp_valid, uf_if[0].lane_rsp_valid}),
-    .uf_rsp          ({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
-    .grow_state      ({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .desc_valid(desc_if.valid),
+    .desc_ready(desc_if.ready),
+    .desc(desc_if.desc),
+    .grow_valid({grow_defect_if[1].valid, grow_defect_if[0].valid}),
+    .grow_ready({grow_defect_if[1].ready, grow_defect_if[0].ready}),
+    .grow_geometry({grow_defect_if[1].geometry, grow_defect_if[0].geometry}),
+    .peel_valid({peel_defect_if[1].valid, peel_defect_if[0].valid}),
+    .peel_geometry({peel_defect_if[1].geometry, peel_defect_if[0].geometry}),
+    .peel_done({peel_defect_if[1].done, peel_defect_if[0].done}),
+    .carry_valid({carry_if[1].valid, carry_if[0].valid}),
+    .carry_ready({carry_if[1].ready, carry_if[0].ready}),
+    .toggle_valid({correction_if[1].valid, correction_if[0].valid}),
+    .toggle_ready({correction_if[1].ready, correction_if[0].ready}),
+    .toggle_layer({correction_if[1].layer, correction_if[0].layer}),
+    .toggle_row({correction_if[1].qubit_row, correction_if[0].qubit_row}),
+    .toggle_col({correction_if[1].qubit_col, correction_if[0].qubit_col}),
+    .decode_start({uf_if[1].decode_start, uf_if[0].decode_start}),
+    .uf_rsp_valid({uf_if[1].lane_rsp_valid, uf_if[0].lane_rsp_valid}),
+    .uf_rsp({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
+    .grow_state({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
-    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready})
+    .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
+    .uf_lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
+    .uf_lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
+    .uf_lane_req({uf_if[1].lane_req, uf_if[0].lane_req}),
+    .uf_peel_valid({uf_if[1].peel_valid, uf_if[0].peel_valid}),
+    .uf_peel_ready({uf_if[1].peel_ready, uf_if[0].peel_ready}),
+    .uf_peel_vertex({uf_if[1].peel_vertex, uf_if[0].peel_vertex}),
+    .uf_peel_rsp_valid({uf_if[1].peel_rsp_valid, uf_if[0].peel_rsp_valid}),
+    .uf_peel_rsp({uf_if[1].peel_rsp, uf_if[0].peel_rsp}),
+    .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
+    .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
+    .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
+    .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
+    .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
+    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit})
 );

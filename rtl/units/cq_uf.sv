@@ -181,6 +181,8 @@ module cq_uf
   logic         [UF_WALKERS-1:0]                  walker_start_defect;
 
   logic         [  UF_BANKS-1:0]                  read_valid;
+  logic         [  UF_BANKS-1:0][ UF_WALKERS-1:0] bank_grant;
+  logic         [  UF_BANKS-1:0][   VERTEX_W-1:0] read_vertex;
   logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id;
   logic         [  UF_BANKS-1:0]                  issued_valid;
   logic         [  UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word;
@@ -207,8 +209,7 @@ module cq_uf
       assign walker_retire[Walker] = ((index - head) < UF_ENTRY_W'(commit_count));
       assign walker_bank[Walker] = uf_bank(walker_current[Walker]);
       assign walker_halve_bank[Walker] = uf_bank(walker_halve_addr[Walker]);
-      assign walker_grant[Walker]        = read_valid[walker_bank[Walker]]
-                                         && (read_id[walker_bank[Walker]] == UF_WALKER_W'(Walker));
+      assign walker_grant[Walker] = bank_grant[walker_bank[Walker]][Walker];
 
       cq_uf_walker #(
           .ID(Walker)
@@ -244,29 +245,37 @@ module cq_uf
   // ===========================================================================
 
   // Each bank reads for the oldest walker that waits on it, so a bank conflict
-  // only delays the younger request. The request vector is rotated to put the
-  // head first, then priority encoded.
+  // only delays the younger request. The walkers from the head on are tried
+  // first, then the ones below it, and the grant stays one-hot so the read
+  // address is an AND-OR of the cursors.
   always_comb begin
-    logic [UF_WALKER_W-1:0] offset;
+    logic [UF_WALKERS-1:0] from_head;
 
-    offset     = {head, 1'b0};
-    read_valid = '0;
-    read_id    = '0;
+    for (int walker = 0; walker < UF_WALKERS; walker++) begin
+      from_head[walker] = (UF_WALKER_W'(walker) >= {head, 1'b0});
+    end
+
+    read_valid  = '0;
+    read_id     = '0;
+    read_vertex = '0;
     for (int bank = 0; bank < UF_BANKS; bank++) begin
-      logic [ UF_WALKERS-1:0] wanting;
-      logic [ UF_WALKERS-1:0] rotated;
-      logic [UF_WALKER_W-1:0] first;
+      logic [UF_WALKERS-1:0] wanting;
+      logic [UF_WALKERS-1:0] upper;
+      logic [UF_WALKERS-1:0] pool;
 
       for (int walker = 0; walker < UF_WALKERS; walker++) begin
         wanting[walker] = walker_request[walker] && (walker_bank[walker] == UF_BANK_W'(bank));
       end
-      rotated = UF_WALKERS'({wanting, wanting} >> offset);
-      first   = '0;
-      for (int age = UF_WALKERS - 1; age >= 0; age--) begin
-        if (rotated[age]) first = UF_WALKER_W'(age);
-      end
+      upper            = wanting & from_head;
+      pool             = (|upper) ? upper : wanting;
+      bank_grant[bank] = pool & ~(pool - 1'b1);
       read_valid[bank] = |wanting;
-      read_id[bank]    = first + offset;
+      for (int walker = 0; walker < UF_WALKERS; walker++) begin
+        if (bank_grant[bank][walker]) begin
+          read_id[bank]     = read_id[bank] | UF_WALKER_W'(walker);
+          read_vertex[bank] = read_vertex[bank] | walker_current[walker];
+        end
+      end
     end
   end
 
@@ -310,7 +319,7 @@ module cq_uf
         .generation   (generation),
         .flush        (advance),
         .read_valid   (read_valid[bank]),
-        .read_word    (uf_word(walker_current[read_id[bank]])),
+        .read_word    (uf_word(read_vertex[bank])),
         .read_id      (read_id[bank]),
         .issued_valid (issued_valid[bank]),
         .issued_word  (issued_word[bank]),

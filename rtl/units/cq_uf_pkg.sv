@@ -14,7 +14,11 @@ package cq_uf_pkg;
   localparam int UF_WORD_W = $clog2(UF_BANK_WORDS);
   localparam int UF_TAG_W = 6;
   localparam int UF_GEN_LIMIT = 2 ** UF_TAG_W - 1;
-  localparam int UF_ENTRIES = 32;
+  // A find takes 6 cycles from acceptance to response, and 4 more for every
+  // link it follows. At full size the table holds 64 requests so that four
+  // lanes of finds keep going while the deepest of them walks. The reduced
+  // build, on which the proofs run, holds 16.
+  localparam int UF_ENTRIES = (MAX_DISTANCE > 5) ? 64 : 16;
   localparam int UF_ENTRY_W = $clog2(UF_ENTRIES);
   localparam int UF_SIDES = 2;
   localparam int UF_WALKERS = UF_ENTRIES * UF_SIDES;

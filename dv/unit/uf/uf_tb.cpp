@@ -100,6 +100,7 @@ struct Response {
   RootState root;
   bool      joined = false;
   int       delta  = 0;
+  uint64_t  taken  = 0;
 };
 
 class RootTable {
@@ -308,6 +309,7 @@ class Bench {
   struct Rate {
     uint64_t requests = 0;
     uint64_t cycles   = 0;
+    uint64_t latency  = 0;
   };
 
   bool run_decode(Plan& plan, RootTable& table, uint64_t& requests, uint64_t& busy_cycles,
@@ -324,6 +326,7 @@ class Bench {
       if (rates && n < rates->size()) {
         (*rates)[n].requests += rate.requests;
         (*rates)[n].cycles += rate.cycles;
+        (*rates)[n].latency += rate.latency;
       }
       requests += plan.phases[n].size();
     }
@@ -332,6 +335,7 @@ class Bench {
     if (rates && rates->size() > plan.phases.size()) {
       (*rates)[plan.phases.size()].requests += rate.requests;
       (*rates)[plan.phases.size()].cycles += rate.cycles;
+      (*rates)[plan.phases.size()].latency += rate.latency;
     }
     busy_cycles += cycle - start;
     requests += plan.lane_finds.size() + plan.peel_finds.size();
@@ -532,6 +536,7 @@ class Bench {
         if (lane_wait[l].empty()) report("lane " + std::to_string(l) + " response without request");
         else {
           compare("lane " + std::to_string(l), lane_wait[l].front(), lane_seen(l));
+          rate.latency += cycle - lane_wait[l].front().taken;
           lane_wait[l].pop_front();
         }
         progress = true;
@@ -540,6 +545,7 @@ class Bench {
         if (peel_wait.empty()) report("peel response without request");
         else {
           compare("peel", peel_wait.front(), peel_seen());
+          rate.latency += cycle - peel_wait.front().taken;
           peel_wait.pop_front();
         }
         progress = true;
@@ -548,6 +554,7 @@ class Bench {
         if (lane_offer[l] && get_field(dut_->lane_ready, l, 1)) {
           const Request& req = lane_req[l];
           lane_wait[l].push_back(table.apply(req.op, req.a, req.b, req.edge));
+          lane_wait[l].back().taken = cycle;
           lane_offer[l] = false;
           progress = true;
           rate.requests++;
@@ -556,6 +563,7 @@ class Bench {
       if (peel_offer && dut_->peel_ready) {
         const Request& req = peel[peel_next++];
         peel_wait.push_back(table.apply(UF_FIND, req.a, req.a, 0));
+        peel_wait.back().taken = cycle;
         peel_offer = false;
         progress = true;
         rate.requests++;
@@ -845,10 +853,11 @@ int main(int argc, char** argv) {
                   busy ? static_cast<double>(requests) / static_cast<double>(busy) : 0.0);
       static const char* kinds[] = {"load", "unions", "finds", "finds_peel"};
       for (int k = 0; k < 4; k++)
-        std::printf("  %s_%s: %llu requests in %llu cycles, %.3f requests per cycle\n", name.c_str(), kinds[k],
-                    static_cast<unsigned long long>(phases[k].requests),
+        std::printf("  %s_%s: %llu requests in %llu cycles, %.3f requests per cycle, latency %.1f cycles\n",
+                    name.c_str(), kinds[k], static_cast<unsigned long long>(phases[k].requests),
                     static_cast<unsigned long long>(phases[k].cycles),
-                    phases[k].cycles ? static_cast<double>(phases[k].requests) / phases[k].cycles : 0.0);
+                    phases[k].cycles ? static_cast<double>(phases[k].requests) / phases[k].cycles : 0.0,
+                    phases[k].requests ? static_cast<double>(phases[k].latency) / phases[k].requests : 0.0);
     }
     finish(name, pass);
   };
@@ -864,6 +873,23 @@ int main(int argc, char** argv) {
     finish(name, alive && bench.errors == errors_before && requests > 0);
   };
 
+  // Latency of a lone find on a root and on a vertex one link below it
+  if (wanted("uf_find_latency")) {
+    int errors_before = bench.errors;
+    uint64_t requests = 0, busy = 0;
+    std::vector<Bench::Rate> phases(5);
+    Vertex root = make_vertex(0, 3, 4, 2), child = make_vertex(0, 4, 4, 2);
+    Bench::Plan plan;
+    plan.phases = {{Request{UF_DEFECT, root, root, 0}},
+                   {Request{UF_UNION, root, child, 0}},
+                   {Request{UF_FIND, root, root, 0}},
+                   {Request{UF_FIND, child, child, 0}}};
+    bool alive = bench.run_decode(plan, table, requests, busy, &phases);
+    std::printf("  uf_find_latency: root %llu cycles, one link %llu cycles\n",
+                static_cast<unsigned long long>(phases[2].latency),
+                static_cast<unsigned long long>(phases[3].latency));
+    finish("uf_find_latency", alive && bench.errors == errors_before);
+  }
   directed("uf_same_bank", SAME_BANK, 20, 17);
   directed("uf_finds_one_root", ONE_ROOT, 20, 9);
   directed("uf_unions_one_root", UNIONS_ONE_ROOT, 20, 17);
