@@ -216,9 +216,10 @@ effect, as if the requests had been applied one at a time in that order.
 Requests on one port complete in order with a response each, and a port
 gets at most one response per cycle.
 
-Every port is ready while the request table of 32 entries has room for a
-request on every port and no generation change is pending, so ready never
-depends on valid. The requests of one cycle take consecutive entries. Each
+Every port is ready while the request table has room for a request on
+every port and no generation change is pending, so ready never depends on
+valid. The table holds 64 requests at ``MAX_DISTANCE`` 17 and 16 in the
+reduced build. The requests of one cycle take consecutive entries. Each
 entry walks its operands to their roots with path halving, ``a`` always and
 ``b`` for a union, and the entries commit in table order. Defect, union and
 boundary requests commit one per cycle at the head of the table, as the
@@ -228,7 +229,9 @@ long as each of them has reached its root, because a group of finds writes
 nothing. ``cq_grow`` keeps the kinds apart (defects while loading, finds in
 a pass, unions and boundary requests in the union phase, finds only on the
 peel port), so finds run up to five per cycle and unions one per cycle. A
-mix of kinds gives the same responses at a lower rate.
+mix of kinds gives the same responses at a lower rate. A find answers 6
+cycles after it is accepted when it names a root, and 4 cycles later for
+every link it follows.
 
 The conflicts between requests in flight are resolved as listed below.
 

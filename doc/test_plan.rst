@@ -211,6 +211,9 @@ The root table tests are listed below.
 
    * - Test
      - Covers
+   * - ``uf_find_latency``
+     - A lone find on a root and on a vertex one link below it, with the
+       latency of each printed.
    * - ``uf_same_bank``
      - Groups of four finds, unions or boundary requests whose ``a`` lies
        in one bank, offered on the four lanes in one cycle.

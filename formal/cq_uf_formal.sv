@@ -8,6 +8,7 @@ module cq_uf_formal
 #(
     parameter int VERTICES   = 4,
     parameter int LANES      = 1,
+    parameter bit PEEL       = 1'b1,
     parameter bit FROM_RESET = 1'b1
 ) (
     input logic                                                   clk,
@@ -62,8 +63,9 @@ module cq_uf_formal
 
   // Layers, rows, k and edge indices only reach the anchor and the lowest
   // layer, never a parent pointer, so they are left at zero to keep the model
-  // small. Lane 0 and the peel port are driven and the other lanes are tied
-  // off, because every port enters the same in-order request table.
+  // small. Lane 0 and, with PEEL set, the peel port are driven and the other
+  // lanes are tied off, because every port enters the same in-order request
+  // table.
   cq_uf_req_t [LANES-1:0] request;
 
   always_comb begin
@@ -83,7 +85,7 @@ module cq_uf_formal
 
   assign uf_if.decode_start = decode_start;
   assign uf_if.lane_valid   = GROW_LANES'(lane_valid);
-  assign uf_if.peel_valid   = peel_valid;
+  assign uf_if.peel_valid   = PEEL && peel_valid;
 
   always_comb begin
     uf_if.peel_vertex      = '0;
@@ -123,7 +125,7 @@ module cq_uf_formal
   index_t    [       LANES-1:0] b_previous;
 
   assign lane_fire = lane_valid & uf_if.lane_ready[LANES-1:0];
-  assign peel_fire = peel_valid && uf_if.peel_ready;
+  assign peel_fire = uf_if.peel_valid && uf_if.peel_ready;
   assign answered  = OutstandingW'($countones({uf_if.lane_rsp_valid, uf_if.peel_rsp_valid}));
 
   // Requests of one cycle take effect in lane order, so each lane sees the
@@ -150,7 +152,7 @@ module cq_uf_formal
     end else begin
       outstanding <= outstanding + OutstandingW'($countones({lane_fire, peel_fire})) - answered;
       held        <= lane_valid & ~uf_if.lane_ready[LANES-1:0];
-      peel_held   <= peel_valid && !uf_if.peel_ready;
+      peel_held   <= uf_if.peel_valid && !uf_if.peel_ready;
       if (decode_start) begin
         opened <= 1'b1;
         member <= '0;

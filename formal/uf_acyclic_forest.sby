@@ -18,7 +18,7 @@ timeout 1200
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang --no-synthesis-define -D CQ_MAX_DISTANCE=5 -f uf.f -G FROM_RESET=0 --top cq_uf_formal
+read_slang --no-synthesis-define -D CQ_MAX_DISTANCE=5 -f uf.f -G FROM_RESET=0 -G PEEL=0 --top cq_uf_formal
 prep -top cq_uf_formal
 
 [file uf.f]

@@ -37,6 +37,9 @@ module cq_uf_check
     input logic         [UF_WALKERS-1:0]                  walker_request,
     input logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_bank,
     input logic         [  UF_BANKS-1:0]                  read_valid,
+    input logic         [  UF_BANKS-1:0]                  issued_valid,
+    input logic         [  UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word,
+    input logic         [UF_WALKERS-1:0]                  walker_grant,
     input logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id,
     input logic         [  UF_BANKS-1:0]                  return_valid,
     input logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] return_id,
@@ -211,6 +214,33 @@ module cq_uf_check
     else $error("walker %0d completed on a root that was linked", walker);
   end
 
+  // A walker leaves its wait without a grant of its own only for a read of
+  // its word issued after it had already waited a full cycle
+  for (genvar walker = 0; walker < UF_WALKERS; walker++) begin : g_share
+    logic matching;
+    logic waited;
+    logic waiting;
+    logic denied;
+    logic matched;
+
+    assign matching = issued_valid[walker_bank[walker]]
+                    && issued_word[walker_bank[walker]] == uf_word(
+        walker_current[walker]
+    );
+
+    always_ff @(posedge clk) begin
+      waited  <= rst_n && waiting;
+      waiting <= rst_n && walker_request[walker];
+      denied  <= walker_request[walker] && !walker_grant[walker];
+      matched <= matching;
+    end
+
+    shared_read_after_wait :
+    assert property (waiting && denied && !walker_request[walker] && !walker_start[walker]
+                     |-> waited && matched)
+    else $error("walker %0d took a read it had not waited for", walker);
+  end
+
   // A word written by the previous commit is used from the write slot
   for (genvar side = 0; side < UF_SIDES; side++) begin : g_forward
     forwarding_used :
@@ -363,6 +393,9 @@ bind cq_uf cq_uf_check u_uf_check (
     .walker_request(walker_request),
     .walker_bank   (walker_bank),
     .read_valid    (read_valid),
+    .issued_valid  (issued_valid),
+    .issued_word   (issued_word),
+    .walker_grant  (walker_grant),
     .read_id       (read_id),
     .return_valid  (return_valid),
     .return_id     (return_id),
