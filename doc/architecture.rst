@@ -229,9 +229,9 @@ long as each of them has reached its root, because a group of finds writes
 nothing. ``cq_grow`` keeps the kinds apart (defects while loading, finds in
 a pass, unions and boundary requests in the union phase, finds only on the
 peel port), so finds run up to five per cycle and unions one per cycle. A
-mix of kinds gives the same responses at a lower rate. A find answers 6
-cycles after it is accepted when it names a root, and 4 cycles later for
-every link it follows.
+mix of kinds gives the same responses at a lower rate. On an idle table
+a find answers 6 cycles after it is accepted when it names a root, and 4
+cycles more for every link it follows.
 
 The conflicts between requests in flight are resolved as listed below.
 
