@@ -237,10 +237,13 @@ The root table tests are listed below.
    * - ``uf_tag_wrap``
      - 70,000 decodes, enough to wrap any generation tag of up to 16 bits.
    * - ``uf_rate_d3``, ``_d5``, ``_d17``
-     - Requests per cycle with every lane offering in every cycle, in the
-       phases of ``cq_grow`` (defects, unions and boundary requests, finds,
-       then finds on the lanes and the peel port), for the whole decode and
-       for each phase.
+     - Requests per cycle with every port offering in every cycle, defects
+       followed by mixed unions, boundary requests and finds in one list,
+       then finds on the lanes and the peel port.
+   * - ``uf_phases_d3``, ``_d5``, ``_d17``
+     - The same in the phases of ``cq_grow`` (defects, unions and boundary
+       requests, finds, then finds on the lanes and the peel port), with
+       the requests per cycle and the mean latency of each phase.
 
 Every test runs against the sequential reference of the bench, which
 applies the requests of one cycle in port order.

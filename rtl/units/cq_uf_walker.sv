@@ -44,6 +44,7 @@ module cq_uf_walker
   logic        [   VERTEX_W-1:0] previous;
   logic                          previous_defect;
   logic                          first;
+  logic                          at_start;
   logic        [  UF_BANK_W-1:0] bank;
   logic                          aged;
   logic                          shared;
@@ -138,15 +139,17 @@ module cq_uf_walker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state   <= WALK_IDLE;
-      known   <= 1'b0;
-      halving <= 1'b0;
-      first   <= 1'b0;
+      state    <= WALK_IDLE;
+      known    <= 1'b0;
+      halving  <= 1'b0;
+      first    <= 1'b0;
+      at_start <= 1'b0;
     end else if (start) begin
-      state   <= WALK_READ;
-      known   <= 1'b0;
-      halving <= 1'b0;
-      first   <= 1'b1;
+      state    <= WALK_READ;
+      known    <= 1'b0;
+      halving  <= 1'b0;
+      first    <= 1'b1;
+      at_start <= 1'b1;
     end else if (retire) begin
       state <= WALK_IDLE;
       known <= 1'b0;
@@ -163,6 +166,7 @@ module cq_uf_walker
             first <= 1'b0;
             known <= 1'b0;
             if (descend) halving <= !halving;
+            if (descend) at_start <= 1'b0;
           end else if (snoop_hit) begin
             known <= 1'b1;
           end
@@ -175,6 +179,7 @@ module cq_uf_walker
             state   <= WALK_READ;
             halving <= 1'b0;
           end
+          if (snoop_hit && !snoop_word.root) at_start <= 1'b0;
         end
 
         default: ;
@@ -208,7 +213,11 @@ module cq_uf_walker
           end
         end
 
+        // An operand that was no member when it was read can become one
+        // before its request commits, and its defect bit is taken then
         WALK_DONE: begin
+          if (snoop_hit && at_start)
+            start_defect <= uf_live(snoop_word, generation) && snoop_word.defect;
           if (snoop_hit) begin
             if (snoop_word.root) begin
               held <= snoop_word;

@@ -595,9 +595,13 @@ struct Markers {
 };
 
 // Random decode. A phased plan keeps the kinds apart as cq_grow does (load,
-// unions and boundaries, finds), otherwise unions, boundaries and finds mix.
+// unions and boundaries, finds). Otherwise unions, boundaries and finds mix
+// after the load, and a single plan sends the load and the mix as one list.
+enum Shape { SPLIT, SINGLE, PHASED };
+
 Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double density, int find_share,
-                      double idle, const Markers& markers, bool seed_markers, bool tiny, bool phased) {
+                      double idle, const Markers& markers, bool seed_markers, bool tiny, Shape shape) {
+  bool phased = shape == PHASED;
   std::uniform_real_distribution<double> uniform(0, 1);
   int graph = static_cast<int>(rng() & 1);
   std::vector<Vertex> live = live_vertices(graph, distance, layers);
@@ -663,6 +667,10 @@ Bench::Plan make_plan(std::mt19937_64& rng, int distance, int layers, double den
   }
 
   for (const Vertex& v : markers.list) pass.push_back(Request{UF_FIND, v, v, 0});
+  if (shape == SINGLE) {
+    load.insert(load.end(), grow.begin(), grow.end());
+    plan.phases.pop_back();
+  }
 
   int finds = tiny ? 2 : static_cast<int>(members.size()) + 4;
   for (int i = 0; i < finds; i++) {
@@ -829,7 +837,8 @@ int main(int argc, char** argv) {
     std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
     outcomes.push_back(Outcome{name, pass});
   };
-  auto run = [&](const std::string& name, int decodes, int distance, double idle, bool tag_wrap, bool rate) {
+  auto run = [&](const std::string& name, int decodes, int distance, double idle, bool tag_wrap, Shape shape) {
+    bool rate = shape != SPLIT;
     if (!wanted(name)) return;
     int errors_before = bench.errors;
     uint64_t requests = 0, busy = 0;
@@ -842,8 +851,8 @@ int main(int argc, char** argv) {
       if (distance == 17 && !rate) density *= 0.5;
       int find_share = rate ? 20 : 40;
       Bench::Plan plan = make_plan(bench.rng, distance, tag_wrap ? 2 : layers, density, find_share, idle,
-                                   tag_wrap ? markers : none, tag_wrap && n == 0, tag_wrap, rate);
-      alive = bench.run_decode(plan, table, requests, busy, rate ? &phases : nullptr);
+                                   tag_wrap ? markers : none, tag_wrap && n == 0, tag_wrap, shape);
+      alive = bench.run_decode(plan, table, requests, busy, shape == PHASED ? &phases : nullptr);
       done++;
     }
     bool pass = alive && bench.errors == errors_before && requests > 0 && done == decodes;
@@ -851,6 +860,8 @@ int main(int argc, char** argv) {
       std::printf("  %s: %llu requests in %llu cycles, %.3f requests per cycle\n", name.c_str(),
                   static_cast<unsigned long long>(requests), static_cast<unsigned long long>(busy),
                   busy ? static_cast<double>(requests) / static_cast<double>(busy) : 0.0);
+    }
+    if (shape == PHASED) {
       static const char* kinds[] = {"load", "unions", "finds", "finds_peel"};
       for (int k = 0; k < 4; k++)
         std::printf("  %s_%s: %llu requests in %llu cycles, %.3f requests per cycle, latency %.1f cycles\n",
@@ -895,15 +906,18 @@ int main(int argc, char** argv) {
   directed("uf_unions_one_root", UNIONS_ONE_ROOT, 20, 17);
   directed("uf_root_changes", ROOT_CHANGES, 20, 17);
   directed("uf_peel_beside_lanes", PEEL_BESIDE, 20, 9);
-  run("uf_random_d3", 300, 3, 0.25, false, false);
-  run("uf_random_d5", 200, 5, 0.25, false, false);
-  run("uf_random_d17", 30, 17, 0.25, false, false);
-  run("uf_busy_d5", 100, 5, 0.0, false, false);
+  run("uf_random_d3", 300, 3, 0.25, false, SPLIT);
+  run("uf_random_d5", 200, 5, 0.25, false, SPLIT);
+  run("uf_random_d17", 30, 17, 0.25, false, SPLIT);
+  run("uf_busy_d5", 100, 5, 0.0, false, SPLIT);
   // 70,000 decodes cross any generation tag of up to 16 bits
-  run("uf_tag_wrap", 70000, 3, 0.0, true, false);
-  run("uf_rate_d3", 50, 3, 0.0, false, true);
-  run("uf_rate_d5", 50, 5, 0.0, false, true);
-  run("uf_rate_d17", 10, 17, 0.0, false, true);
+  run("uf_tag_wrap", 70000, 3, 0.0, true, SPLIT);
+  run("uf_rate_d3", 50, 3, 0.0, false, SINGLE);
+  run("uf_rate_d5", 50, 5, 0.0, false, SINGLE);
+  run("uf_rate_d17", 10, 17, 0.0, false, SINGLE);
+  run("uf_phases_d3", 50, 3, 0.0, false, PHASED);
+  run("uf_phases_d5", 50, 5, 0.0, false, PHASED);
+  run("uf_phases_d17", 10, 17, 0.0, false, PHASED);
 
   int passed = 0, failed = 0;
   for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
