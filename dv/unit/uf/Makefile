@@ -36,7 +36,11 @@ test:
 
 build: $(BUILD)/Vuf_wrap
 
-$(BUILD)/Vuf_wrap: $(SOURCES) uf_tb.cpp
+# Every unit and common file is a prerequisite, so a change to a sub-module
+# found by search path also rebuilds the bench
+DEPENDS := $(wildcard $(ROOT)/rtl/units/cq_uf*.sv $(ROOT)/rtl/common/*.sv)
+
+$(BUILD)/Vuf_wrap: $(SOURCES) $(DEPENDS) uf_tb.cpp
 	@mkdir -p $(BUILD)
 	$(VERILATOR) $(FLAGS) $(SOURCES) uf_tb.cpp -o Vuf_wrap
 
