@@ -68,7 +68,21 @@ bind engine_wrap cq_cover_points u_cover_points (
     .grow_group_lanes ({g_engine[1].u_grow.sorted.lanes, g_engine[0].u_grow.sorted.lanes}),
     .grow_group_vertex({g_engine[1].u_grow.sorted.vertex, g_engine[0].u_grow.sorted.vertex}),
     .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
-    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes})
+    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes}),
+    .uf_lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
+    .uf_lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
+    .uf_lane_req({uf_if[1].lane_req, uf_if[0].lane_req}),
+    .uf_peel_valid({uf_if[1].peel_valid, uf_if[0].peel_valid}),
+    .uf_peel_ready({uf_if[1].peel_ready, uf_if[0].peel_ready}),
+    .uf_peel_vertex({uf_if[1].peel_vertex, uf_if[0].peel_vertex}),
+    .uf_peel_rsp_valid({uf_if[1].peel_rsp_valid, uf_if[0].peel_rsp_valid}),
+    .uf_peel_rsp({uf_if[1].peel_rsp, uf_if[0].peel_rsp}),
+    .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
+    .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
+    .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
+    .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
+    .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
+    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit})
 );
 
 // The uf bench drives one root table as graph 0
@@ -136,5 +150,19 @@ bind uf_wrap cq_cover_points u_cover_points (
     .grow_group_lanes ('0),
     .grow_group_vertex('0),
     .grow_query_valid ('0),
-    .grow_event_lanes ('0)
+    .grow_event_lanes ('0),
+    .uf_lane_valid    ({{cq_pkg::GROW_LANES{1'b0}}, uf_if.lane_valid}),
+    .uf_lane_ready    ({{cq_pkg::GROW_LANES{1'b0}}, uf_if.lane_ready}),
+    .uf_lane_req      ({{$bits(uf_if.lane_req) {1'b0}}, uf_if.lane_req}),
+    .uf_peel_valid    ({1'b0, uf_if.peel_valid}),
+    .uf_peel_ready    ({1'b0, uf_if.peel_ready}),
+    .uf_peel_vertex   ({{$bits(uf_if.peel_vertex) {1'b0}}, uf_if.peel_vertex}),
+    .uf_peel_rsp_valid({1'b0, uf_if.peel_rsp_valid}),
+    .uf_peel_rsp      ({{$bits(uf_if.peel_rsp) {1'b0}}, uf_if.peel_rsp}),
+    .uf_head_valid    ({1'b0, u_uf.u_commit.head_valid}),
+    .uf_head_op       ({cq_pkg::UF_FIND, u_uf.u_commit.head_req.op}),
+    .uf_head_commit   ({1'b0, u_uf.u_commit.commit}),
+    .uf_side_done     ({2'b00, u_uf.u_commit.side_done}),
+    .uf_side_stale    ({2'b00, u_uf.u_commit.stale}),
+    .uf_side_forward  ({2'b00, u_uf.u_commit.forward_hit})
 );

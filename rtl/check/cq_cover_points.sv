@@ -87,7 +87,23 @@ module cq_cover_points
     input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_group_lanes,
     input cq_vertex_t       [GRAPHS-1:0][GROW_LANES-1:0] grow_group_vertex,
     input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_query_valid,
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_event_lanes
+    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_event_lanes,
+
+    // root table ports and commit stage
+    input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_valid,
+    input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_ready,
+    input cq_uf_req_t [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_req,
+    input logic       [GRAPHS-1:0]                 uf_peel_valid,
+    input logic       [GRAPHS-1:0]                 uf_peel_ready,
+    input cq_vertex_t [GRAPHS-1:0]                 uf_peel_vertex,
+    input logic       [GRAPHS-1:0]                 uf_peel_rsp_valid,
+    input cq_uf_rsp_t [GRAPHS-1:0]                 uf_peel_rsp,
+    input logic       [GRAPHS-1:0]                 uf_head_valid,
+    input cq_uf_op_e  [GRAPHS-1:0]                 uf_head_op,
+    input logic       [GRAPHS-1:0]                 uf_head_commit,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_done,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_stale,
+    input logic       [GRAPHS-1:0][           1:0] uf_side_forward
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -627,6 +643,88 @@ module cq_cover_points
   cover property (|lookup_depth_reached);
 
   // ===========================================================================
+  // Root table conflicts
+  // ===========================================================================
+  logic [GRAPHS-1:0] uf_two_lanes_bank;
+  logic [GRAPHS-1:0] uf_four_lanes_bank;
+  logic [GRAPHS-1:0] uf_finds_one_root;
+  logic [GRAPHS-1:0] uf_union_replay;
+  logic [GRAPHS-1:0] uf_union_forward;
+  logic [GRAPHS-1:0] uf_peel_lane_bank;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
+    logic [GROW_LANES-1:0]               lane_fire;
+    logic [GROW_LANES-1:0][         2:0] lane_bank;
+    logic                                peel_fire;
+    logic [           2:0]               peel_bank;
+    logic [  GROW_LANES:0]               answer;
+    logic [  GROW_LANES:0][VERTEX_W-1:0] answer_root;
+
+    assign peel_fire = uf_peel_valid[g] && uf_peel_ready[g];
+    assign peel_bank = cq_uf_pkg::uf_bank(uf_peel_vertex[g].addr);
+
+    for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_lane
+      assign lane_fire[lane]   = uf_lane_valid[g][lane] && uf_lane_ready[g][lane];
+      assign lane_bank[lane]   = cq_uf_pkg::uf_bank(uf_lane_req[g][lane].a.addr);
+      assign answer[lane]      = uf_rsp_valid[g][lane] && uf_rsp[g][lane].member;
+      assign answer_root[lane] = uf_rsp[g][lane].root.root;
+    end
+
+    assign answer[GROW_LANES]      = uf_peel_rsp_valid[g] && uf_peel_rsp[g].member;
+    assign answer_root[GROW_LANES] = uf_peel_rsp[g].root.root;
+
+    // Only finds are answered together, so two answers in one cycle naming
+    // one root are finds that ended there
+    always_comb begin
+      uf_two_lanes_bank[g]  = 1'b0;
+      uf_four_lanes_bank[g] = &lane_fire;
+      uf_finds_one_root[g]  = 1'b0;
+      uf_peel_lane_bank[g]  = 1'b0;
+      for (int first = 0; first < GROW_LANES; first++) begin
+        if (lane_fire[first] && lane_bank[first] != lane_bank[0]) uf_four_lanes_bank[g] = 1'b0;
+        if (peel_fire && lane_fire[first] && lane_bank[first] == peel_bank) begin
+          uf_peel_lane_bank[g] = 1'b1;
+        end
+        for (int second = first + 1; second < GROW_LANES; second++) begin
+          if (lane_fire[first] && lane_fire[second] && lane_bank[first] == lane_bank[second]) begin
+            uf_two_lanes_bank[g] = 1'b1;
+          end
+        end
+      end
+      for (int first = 0; first <= GROW_LANES; first++) begin
+        for (int second = first + 1; second <= GROW_LANES; second++) begin
+          if (answer[first] && answer[second] && answer_root[first] == answer_root[second]) begin
+            uf_finds_one_root[g] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign uf_union_replay[g] = uf_head_valid[g] && uf_head_op[g] == UF_UNION &&
+        |(uf_side_done[g] & uf_side_stale[g]);
+    assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
+        |uf_side_forward[g];
+  end
+
+  cover_uf_two_lanes_one_bank :
+  cover property (|uf_two_lanes_bank);
+
+  cover_uf_four_lanes_one_bank :
+  cover property (|uf_four_lanes_bank);
+
+  cover_uf_finds_one_root :
+  cover property (|uf_finds_one_root);
+
+  cover_uf_union_replayed :
+  cover property (|uf_union_replay);
+
+  cover_uf_union_forwarded :
+  cover property (|uf_union_forward);
+
+  cover_uf_peel_meets_lane :
+  cover property (|uf_peel_lane_bank);
+
+  // ===========================================================================
   // Frames and output
   // ===========================================================================
   cover_toggle_same_word :
@@ -709,5 +807,19 @@ bind cq_top cq_cover_points u_cover_points (
     .grow_group_lanes ({g_engine[1].u_grow.sorted.lanes, g_engine[0].u_grow.sorted.lanes}),
     .grow_group_vertex({g_engine[1].u_grow.sorted.vertex, g_engine[0].u_grow.sorted.vertex}),
     .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
-    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes})
+    .grow_event_lanes ({g_engine[1].u_grow.event_push_lanes, g_engine[0].u_grow.event_push_lanes}),
+    .uf_lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
+    .uf_lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
+    .uf_lane_req({uf_if[1].lane_req, uf_if[0].lane_req}),
+    .uf_peel_valid({uf_if[1].peel_valid, uf_if[0].peel_valid}),
+    .uf_peel_ready({uf_if[1].peel_ready, uf_if[0].peel_ready}),
+    .uf_peel_vertex({uf_if[1].peel_vertex, uf_if[0].peel_vertex}),
+    .uf_peel_rsp_valid({uf_if[1].peel_rsp_valid, uf_if[0].peel_rsp_valid}),
+    .uf_peel_rsp({uf_if[1].peel_rsp, uf_if[0].peel_rsp}),
+    .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
+    .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
+    .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
+    .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
+    .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
+    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit})
 );
