@@ -159,6 +159,11 @@ also run in the coverage build.
      - 5
      - ``CTRL.DISARM`` while the activation round holds its claim, with the
        packet then accepted or discarded as too long.
+   * - ``reject_reasons_d5``
+     - 5
+     - Arms rejected for an even distance, a window of zero, a mask bit and
+       a cut bit outside the code and a bank that still owes records, and
+       clearing writes swept across the setting of MALFORMED.
    * - ``noisy_d17``
      - 17
      - Distance 17 at 0.3% noise, traffic started after the memories are

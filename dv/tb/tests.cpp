@@ -1237,6 +1237,20 @@ void reject_reasons_d5(Harness& h) {
     if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_ALL)) h.fail("ERR_STATUS write met PSLVERR");
   };
 
+  // geometry out of range
+  cqm::Bank even = h.default_bank(3, 3);
+  even.distance = 4;
+  if (h.write_bank(even) != 0) h.fail("shadow bank write met PSLVERR");
+  if (h.write(CQ_REG_ACT_ROUND, round + 50)) h.fail("ACT_ROUND write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  expect_reason(CQ_REJECT_DISTANCE, "even distance");
+
+  cqm::Bank no_window = h.default_bank(3, 3);
+  no_window.window = 0;
+  if (h.write_bank(no_window) != 0) h.fail("shadow bank write met PSLVERR");
+  if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+  expect_reason(CQ_REJECT_WINDOW, "window of zero");
+
   // a stabilizer and a qubit present at 5 but absent at 3
   int absent_pos = -1;
   for (int pos = 0; pos < h.patch.stab_max() && absent_pos < 0; pos++)
