@@ -35,6 +35,10 @@ test:
 throughput latency accuracy reconfig:
 	$(MAKE) -C dv $@
 
+.PHONY: sustain
+sustain:
+	$(MAKE) -C dv/unit/engine sustain
+
 .PHONY: formal mutants coverage
 formal:
 	$(MAKE) -C formal -j2

@@ -38,13 +38,32 @@ FLAGS := --cc --exe --build -j 2 --assert \
          -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
          --Mdir $(BUILD)
 
-.PHONY: test build clean
+.PHONY: test build sustain clean
 
 test:
 	@mkdir -p $(dir $(BUILD))
 	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
 	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
 	@$(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7 $(RUN_ARGS)
+
+# Full window sweep for the sustained range, kept out of the regression. The
+# four distance groups run side by side and take similar times.
+SUSTAIN_LOGS   := $(ROOT)/build/unit_engine_sustain
+SUSTAIN_GROUPS := 3,5,7,9 11,13 15 17
+
+sustain:
+	@mkdir -p $(dir $(BUILD)) $(SUSTAIN_LOGS)
+	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
+	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
+	@status=0; pids=""; \
+	for group in $(SUSTAIN_GROUPS); do \
+	  $(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7 +sustain \
+	    +sustain_distances=$$group $(SUSTAIN_ARGS) > $(SUSTAIN_LOGS)/sweep_$$group.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for group in $(SUSTAIN_GROUPS); do cat $(SUSTAIN_LOGS)/sweep_$$group.log; done; \
+	exit $$status
 
 build: $(BUILD)/Vengine_wrap
 

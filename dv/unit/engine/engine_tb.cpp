@@ -677,6 +677,113 @@ struct Figures {
   double rate() const { return total ? static_cast<double>(requests) / total : 0.0; }
 };
 
+// -----------------------------------------------------------------------------
+// Full sustained-window sweep
+// -----------------------------------------------------------------------------
+struct SweepPoint {
+  int                   windows = 0;
+  double                mean    = 0;
+  uint64_t              p99     = 0;
+  uint64_t              worst   = 0;
+  std::vector<uint64_t> cycles;
+  Observed              slowest;
+  size_t                slowest_defects = 0;
+
+  void finish() {
+    std::sort(cycles.begin(), cycles.end());
+    windows = static_cast<int>(cycles.size());
+    if (cycles.empty()) return;
+    uint64_t sum = 0;
+    for (uint64_t value : cycles) sum += value;
+    mean = static_cast<double>(sum) / windows;
+    size_t rank = (99 * cycles.size() + 99) / 100;
+    p99   = cycles[rank - 1];
+    worst = cycles.back();
+  }
+
+  bool fits(int window) const {
+    return windows > 0 && worst <= static_cast<uint64_t>(ROUND_CYCLES * window) && 2 * mean <= ROUND_CYCLES * window;
+  }
+};
+
+// Every point draws from its own seed, so a run limited to some distances
+// prints the same figures as the full run.
+SweepPoint sweep_point(Bench& bench, Tally& tally, int distance, int window, bool random, int count) {
+  std::mt19937_64 local(static_cast<uint64_t>(1000 * distance + 10 * window + (random ? 1 : 0)));
+  SweepPoint point;
+  for (int i = 0; i < count; i++) {
+    Decode decode = directed("sweep", i & 1, distance, window,
+                             make_geometry(distance, 2 * window, window, cqm::TOP_OPEN_DISCARD, false));
+    if (random) random_classes(local, decode.bank);
+    decode.defects = noise_defects(local, decode.graph, distance, 2 * window, 0.003);
+    Observed seen;
+    check(bench, decode, tally, &seen);
+    if (!seen.finished) continue;
+    point.cycles.push_back(seen.cycles);
+    if (seen.cycles > point.slowest.cycles) {
+      point.slowest         = seen;
+      point.slowest_defects = decode.defects.size();
+    }
+  }
+  point.finish();
+  return point;
+}
+
+// Windows per point, fewer at the large distances to bound the run time
+int sweep_windows(int distance) { return distance <= 9 ? 200 : distance <= 13 ? 100 : 50; }
+
+int sustain_sweep(Bench& bench, const std::set<int>& distances, int count) {
+  Tally tally;
+  std::map<int, int> smallest;
+  // The first decode after reset runs several thousand cycles longer than
+  // any later one, so it is measured on its own and left out of the points.
+  {
+    int distance = *distances.begin();
+    std::mt19937_64 local(7);
+    Decode decode = directed("first decode", 0, distance, distance,
+                             make_geometry(distance, 2 * distance, distance, cqm::TOP_OPEN_DISCARD, false));
+    decode.defects = noise_defects(local, decode.graph, distance, 2 * distance, 0.003);
+    Observed seen;
+    check(bench, decode, tally, &seen);
+    std::printf("  first decode after reset, d %d, w %d, %zu defects: %llu cycles, growth %llu, not counted\n",
+                distance, distance, decode.defects.size(), static_cast<unsigned long long>(seen.cycles),
+                static_cast<unsigned long long>(seen.grow_cycles));
+  }
+
+  std::printf("  normal 2w-layer windows at 0.3 %%, engine cycles per decode\n");
+  std::printf("   d   w  classes  windows     mean    p99  worst  budget  fits\n");
+  for (int distance : distances) {
+    smallest[distance] = distance;
+    bool inside = true;
+    for (int window = distance; window >= 1; window--) {
+      for (bool random : {true, false}) {
+        int windows = count > 0 ? count : sweep_windows(distance);
+        SweepPoint point = sweep_point(bench, tally, distance, window, random, windows);
+        std::printf("  %2d  %2d  %-7s  %7d  %7.1f  %5llu  %5llu  %6d  %s\n", distance, window,
+                    random ? "random" : "0", point.windows, point.mean, static_cast<unsigned long long>(point.p99),
+                    static_cast<unsigned long long>(point.worst), ROUND_CYCLES * window,
+                    point.fits(window) ? "yes" : "no");
+        if (point.worst > static_cast<uint64_t>(ROUND_CYCLES * window))
+          std::printf("          slowest: %zu defects, G %d, growth %llu cycles\n", point.slowest_defects,
+                      point.slowest.steps, static_cast<unsigned long long>(point.slowest.grow_cycles));
+        if (random && window < distance) inside = inside && point.fits(window);
+      }
+      if (inside && window < distance) smallest[distance] = window;
+    }
+  }
+
+  // w = d is inside whether or not it fits
+  std::printf("  smallest window with every smaller window up to d fitting, random classes:");
+  for (const auto& [distance, window] : smallest) std::printf(" d %d: %d", distance, window);
+  std::printf("\n");
+
+  bool pass = tally.decodes > 0 && tally.failures == 0;
+  std::printf("%s engine_sustain_sweep (%d decodes, %d failing)\n", pass ? "PASS" : "FAIL", tally.decodes,
+              tally.failures);
+  std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
+  return pass ? 0 : 1;
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -704,6 +811,29 @@ int main(int argc, char** argv) {
     std::printf("FAIL engine_init (init_done never rose)\n");
     std::printf("0 passed, 1 failed\n");
     return 1;
+  }
+
+  // full sweep only on request
+  if (std::string(context->commandArgsPlusMatch("sustain")).rfind("+sustain", 0) == 0) {
+    std::set<int> distances;
+    std::string only = context->commandArgsPlusMatch("sustain_distances=");
+    if (only.empty()) {
+      for (int distance = 3; distance <= MAX_DISTANCE; distance += 2) distances.insert(distance);
+    } else {
+      only = only.substr(only.find('=') + 1);
+      for (size_t at = 0; at < only.size();) {
+        size_t comma = only.find(',', at);
+        if (comma == std::string::npos) comma = only.size();
+        distances.insert(std::atoi(only.substr(at, comma - at).c_str()));
+        at = comma + 1;
+      }
+    }
+    std::string windows = context->commandArgsPlusMatch("sustain_windows=");
+    int count = windows.empty() ? 0 : std::atoi(windows.substr(windows.find('=') + 1).c_str());
+    int status = sustain_sweep(bench, distances, count);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  %llu cycles in %.0f s\n", static_cast<unsigned long long>(bench.cycle), seconds);
+    return status;
   }
 
   std::mt19937_64 rng(21);
