@@ -140,13 +140,13 @@ package cq_pkg;
     cq_sustain_table_t table_value;
     table_value     = '0;
     table_value[3]  = SUSTAIN_W'(3);
-    table_value[5]  = SUSTAIN_W'(4);
-    table_value[7]  = SUSTAIN_W'(4);
-    table_value[9]  = SUSTAIN_W'(4);
-    table_value[11] = SUSTAIN_W'(4);
-    table_value[13] = SUSTAIN_W'(4);
-    table_value[15] = SUSTAIN_W'(5);
-    table_value[17] = SUSTAIN_W'(5);
+    table_value[5]  = SUSTAIN_W'(5);
+    table_value[7]  = SUSTAIN_W'(7);
+    table_value[9]  = SUSTAIN_W'(9);
+    table_value[11] = SUSTAIN_W'(11);
+    table_value[13] = SUSTAIN_W'(13);
+    table_value[15] = SUSTAIN_W'(15);
+    table_value[17] = SUSTAIN_W'(17);
     return table_value;
   endfunction
 

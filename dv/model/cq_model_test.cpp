@@ -159,12 +159,13 @@ void test_sustain_window() {
     }
   }
   EXPECT_EQ(SUSTAIN_WINDOW_MIN[3], 3);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[5], 4);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[9], 4);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[11], 4);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[13], 4);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[15], 5);
-  EXPECT_EQ(SUSTAIN_WINDOW_MIN[17], 5);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[5], 5);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[7], 7);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[9], 9);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[11], 11);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[13], 13);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[15], 15);
+  EXPECT_EQ(SUSTAIN_WINDOW_MIN[17], 17);
 }
 
 
@@ -882,6 +883,7 @@ void test_plan_epochs() {
   for (uint64_t seed = 1; seed <= 12; seed++) {
     Plan plan;
     plan.seed     = seed;
+    plan.distance = 3;
     plan.rounds   = 70;
     plan.window   = 3;
     plan.switches = {{9, 4}, {23, 3}, {40, 5}, {52, 3}};
@@ -896,6 +898,7 @@ void test_plan_segments() {
   for (uint64_t seed = 1; seed <= 12; seed++) {
     Plan plan;
     plan.seed   = seed;
+    plan.distance = 3;
     plan.rounds = 80;
     plan.window = 3;
     plan.finals = {0, 5, 6, 17, 40};
@@ -928,6 +931,7 @@ void test_plan_holes() {
   for (uint64_t seed = 1; seed <= 40; seed++) {
     Plan plan;
     plan.seed   = seed;
+    plan.distance = 3;
     plan.p      = 0.03;
     plan.rounds = 60;
     plan.window = 3;

@@ -202,13 +202,13 @@ static inline uint32_t cq_record_beats(uint32_t distance) {
 static inline uint32_t cq_sustain_window_min(uint32_t distance) {
   switch (distance) {
     case 3:  return 3u;
-    case 5:  return 4u;
-    case 7:  return 4u;
-    case 9:  return 4u;
-    case 11: return 4u;
-    case 13: return 4u;
-    case 15: return 5u;
-    case 17: return 5u;
+    case 5:  return 5u;
+    case 7:  return 7u;
+    case 9:  return 9u;
+    case 11: return 11u;
+    case 13: return 13u;
+    case 15: return 15u;
+    case 17: return 17u;
     default: return 0u;
   }
 }
