@@ -413,7 +413,7 @@ void corrupt_round_pending_d5(Harness& h) {
 
   wait_shadow_free(h, 60000);
   send_rounds(h, noise, round, 2);
-  arm(h, h.default_bank(5, 4), round + 12);
+  arm(h, h.default_bank(5, SUSTAIN_WINDOW_MIN[5]), round + 12);
   send_rounds(h, noise, round, 4);
   h.send(noisy_packet(h, noise, round ^ (1u << 20), false));
   round++;
@@ -494,7 +494,7 @@ void reconfig_distance_d5(Harness& h) {
   send_rounds(h, noise, round, 30);
 
   wait_shadow_free(h, 60000);
-  cqm::Bank large = h.default_bank(5, 4);
+  cqm::Bank large = h.default_bank(5, SUSTAIN_WINDOW_MIN[5]);
   mask_activation(h, large, 3);
   const uint32_t switch_round = round + 3;
   arm(h, large, switch_round);
@@ -864,7 +864,7 @@ void activation_stalled_d5(Harness& h) {
 
   wait_shadow_free(h, 60000);
   if (h.model.epoch() != 1) h.fail("first activation did not take place");
-  cqm::Bank last = h.default_bank(5, 4);
+  cqm::Bank last = h.default_bank(5, SUSTAIN_WINDOW_MIN[5]);
   random_classes(h, last);
   hold_from = second_switch - 12;
   hold_to = second_switch + 8;
@@ -1191,7 +1191,7 @@ void reconfig_distance_d17(Harness& h) {
   h.cuts = default_cuts(h.patch, 5);
   uint32_t round = 40000;
 
-  arm(h, h.default_bank(5, 4), round);
+  arm(h, h.default_bank(5, SUSTAIN_WINDOW_MIN[5]), round);
   send_segment(h, noise, round, 20);
   send_segment(h, noise, round, 20);
   send_rounds(h, noise, round, 12);
@@ -1453,7 +1453,7 @@ void arm_status_claim_d5(Harness& h) {
   std::map<uint32_t, uint64_t> first_cycles;
   h.on_packet_start = [&first_cycles](const Packet& packet) { first_cycles[packet.round] = packet.first_cycle; };
 
-  const int windows[3] = {4, 5, 4};
+  const int windows[3] = {SUSTAIN_WINDOW_MIN[5], 5, SUSTAIN_WINDOW_MIN[5]};
   for (int offset = -1; offset <= 1; offset++) {
     wait_shadow_free(h, 60000);
     h.run_until([&h] { return h.source.idle() && h.apb.idle(); }, 5000, "source and APB idle");
