@@ -431,7 +431,7 @@ The decoder sustains a window ``w`` at distance ``d`` at one round per 96
 cycles when ``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE``. A bank with a
 smaller window is rejected with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in
 ``cq_pkg`` (``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the
-values below, and ``w = d`` is inside the range at every distance.
+values below. On this revision the smallest window equals the distance.
 
 .. list-table:: Smallest sustained window
    :header-rows: 1
@@ -447,52 +447,118 @@ values below, and ``w = d`` is inside the range at every distance.
      - 17
    * - ``SUSTAIN_WINDOW_MIN``
      - 3
-     - 4
-     - 4
-     - 4
-     - 4
-     - 4
      - 5
-     - 5
+     - 7
+     - 9
+     - 11
+     - 13
+     - 15
+     - 17
 
-A window is in the range when the longest decode of a normal window of
-``2w`` layers at that distance takes at most ``w`` rounds (``96*w``
-cycles). The next window then finds the decoder idle, so a record waits at
-most half of the one-window stall bound and the other half is the margin.
-The decode time runs from the dispatch of the window to the release of both
-graphs. It was measured in the window sweep run (``window_sweep_d5``) over
-1,000 rounds at 0.3 % with every weight class 0, with a temporary trace of
-the dispatch and release in ``cq_window`` and the table lowered to 1 so that
-every window could be armed. The longest decodes measured on this revision
-are listed below, in cycles. Windows above the distance were not run.
+The window ``w = d`` is inside the range at every distance. A smaller
+window is inside when normal windows of ``2w`` layers at 0.3 %
+phenomenological noise with random weight classes meet both limits below,
+and every window between it and ``d`` meets them as well.
 
-.. list-table:: Longest decode of a normal window, every class 0
+1. The longest decode of the sample takes at most ``w`` rounds (``96*w``
+   cycles). The next window then finds the engine idle, so a record waits
+   at most half of the one-window stall bound.
+2. The mean decode takes at most half of that (``48*w`` cycles).
+
+The decode time is counted in engine cycles from the first offer of the
+grow stream to the ``done`` pulse of the peel stream, for one graph. It is
+measured by ``make sustain``, which runs the engine testbench with the
+plusarg ``+sustain`` for every odd distance from 3 to 17 and every window
+from 1 to ``d``, with random weight classes and with every class 0. Each
+point decodes 200 windows up to ``d = 9``, 100 at 11 and 13 and 50 at 15
+and 17, alternating the graphs. The first decode after reset is left out,
+because it takes about 4,300 cycles whatever its size.
+
+The figures that set the table are given below in cycles, for random
+weight classes. No window below ``d`` meets the limits at any distance, and
+the table shows the window ``d - 1`` for each.
+
+.. list-table:: Decode cycles with random weight classes
    :header-rows: 1
 
    * - Distance
-     - w = 1
-     - w = 2
-     - w = 3
-     - w = 4
-     - w = 5
+     - Mean, w = d
+     - Longest, w = d
+     - 96*d
+     - Mean, w = d - 1
+     - Longest, w = d - 1
+     - 96*(d - 1)
+     - Class 0 down to
    * - 3
-     - 239
-     - 248
-     - 272
-     - not run
-     - not run
+     - 59
+     - 372
+     - 288
+     - 39
+     - 452
+     - 192
+     - 3
    * - 5
-     - 279
-     - 439
-     - 346
-     - 349
-     - 355
+     - 148
+     - 576
+     - 480
+     - 128
+     - 492
+     - 384
+     - 3
+   * - 7
+     - 269
+     - 1,009
+     - 672
+     - 243
+     - 834
+     - 576
+     - 3
+   * - 9
+     - 413
+     - 1,004
+     - 864
+     - 393
+     - 1,048
+     - 768
+     - 3
+   * - 11
+     - 557
+     - 1,056
+     - 1,056
+     - 544
+     - 1,110
+     - 960
+     - 4
+   * - 13
+     - 873
+     - 1,637
+     - 1,248
+     - 798
+     - 1,579
+     - 1,152
+     - 6
+   * - 15
+     - 1,131
+     - 2,031
+     - 1,440
+     - 1,136
+     - 2,076
+     - 1,344
+     - 5
+   * - 17
+     - 1,768
+     - 2,720
+     - 1,632
+     - 1,687
+     - 2,868
+     - 1,536
+     - 12
 
-Distances above 5 were not measured, because the reduced build stops at 5.
-The decode time rises with the distance, so 7 and 9 take the value of 5.
-The values from 11 to 17 are provisional and not derived from a
-measurement. The whole table must be derived again whenever the engine
-changes.
+With every weight class 0 the limits hold down to the window in the last
+column, so the range is set by the random classes. Note that with random
+classes the window ``w = d`` also misses the limits at every distance, and
+at ``d = 17`` its mean decode exceeds ``w`` rounds. The whole table must
+be derived again whenever the engine changes.
 
 6 Register Map
 --------------

@@ -343,6 +343,13 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - no lost, repeated or misordered record, and no output stall longer
        than one window
      - ``reconfig``
+   * - Sustained windows
+     - engine testbench, normal windows of 2w layers at 0.3% noise, every
+       odd d from 3 to 17 and w from 1 to d, random weight classes and
+       class 0
+     - the rule of section 5.6 of the Chandalar-QEC Interface
+       Specification
+     - ``sustain``
    * - Coverage
      - the regression tests on the coverage builds
      - 90% of lines and branch arms, every cover point hit
@@ -593,20 +600,9 @@ rows are removed together with the code they cover.
 
 The model and the tests reject a bank whose window lies below the sustained
 range of its distance with reason code 8 (SUSTAIN). The smallest accepted
-window of each distance is given below. The table is provisional, and a
-window equal to the distance is always accepted.
-
-.. list-table:: Sustained window range
-   :header-rows: 1
-
-   * - Distance
-     - Smallest accepted window
-   * - 3, 5, 7, 9
-     - 3
-   * - 11, 13
-     - 4
-   * - 15, 17
-     - 5
+window of each distance is ``SUSTAIN_WINDOW_MIN`` in section 5.6 of the
+Chandalar-QEC Interface Specification, and the tests read it from the
+model.
 
 The validation checks are applied in the order below, and the first that
 fails sets the reason code. PENDING and BUSY are decided when ``CTRL.ARM``
