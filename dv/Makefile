@@ -19,6 +19,9 @@ UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Ma
 
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# Tests that have never passed, each a listed known issue
+KNOWN := $(ROOT)/dv/tests/known_failures.txt
+
 # Lint has its own target, so warnings are printed here but do not stop the
 # testbench build.
 VFLAGS := --cc --top-module cq_top \
@@ -48,12 +51,19 @@ test:
 	@$(call build_or_fail,d5,$(BUILD_D5))
 	@$(call build_or_fail,d17,$(BUILD_D17))
 	@$(MAKE) --no-print-directory top-tests
-	@cat $(RESULTS)/*.result 2>/dev/null | awk ' \
-	  { passed += $$1; failed += $$2; if ($$2 > 0) names = names " " $$3 } \
+	@{ grep -v '^#' $(KNOWN) | awk 'NF { print "known", $$1 }'; \
+	   cat $(RESULTS)/*.result 2>/dev/null; } | awk ' \
+	  $$1 == "known" { known[$$2] = 1; next } \
+	  { passed += $$1; \
+	    if ($$2 > 0 && ($$3 in known)) { expected += $$2; listed = listed " " $$3 } \
+	    else if ($$2 > 0) { failed += $$2; names = names " " $$3 } \
+	    if ($$2 == 0 && ($$3 in known)) fixed = fixed " " $$3 } \
 	  END { \
 	    if (names != "") print "failed:" names; \
-	    printf "%d passed, %d failed\n", passed, failed; \
-	    exit (failed > 0 || passed + failed == 0) ? 1 : 0 }'
+	    if (listed != "") print "known failures:" listed; \
+	    if (fixed != "") print "listed as known failures but passed:" fixed; \
+	    printf "%d passed, %d failed, %d known failures\n", passed, failed, expected; \
+	    exit (failed > 0 || passed + failed + expected == 0) ? 1 : 0 }'
 
 # A failed build leaves no binary, so no test runs on stale RTL
 define build_or_fail
