@@ -165,7 +165,7 @@ def run_row(row):
         return row, "GONE"
     status = subprocess.run(
         [os.path.join(ROOT, "dv", "mutants", "run_one.sh"), target, row["test"]]).returncode
-    return row, {0: "SURVIVED", 1: "KILLED"}.get(status, "NOBUILD")
+    return row, {0: "SURVIVED", 1: "KILLED", 4: "TIMEOUT"}.get(status, "NOBUILD")
 
 
 def run(args):
@@ -173,7 +173,7 @@ def run(args):
     if not rows:
         print("FAIL no enabled mutant rows")
         return 1
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
             # A waived row is an equivalent mutant with its reason in the note
@@ -183,8 +183,9 @@ def run(args):
             print(f"{outcome} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"'{row['old']}' -> '{row['new']}' ({row['test']})", flush=True)
     print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['WAIVED']} waived, {counts['NOBUILD']} did not build, {counts['GONE']} lines gone")
-    failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"]
+          f"{counts['WAIVED']} waived, {counts['NOBUILD']} did not build, {counts['GONE']} lines gone, "
+          f"{counts['TIMEOUT']} timed out")
+    failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"] + counts["TIMEOUT"]
     print(f"{counts['KILLED'] + counts['WAIVED']} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -19,6 +19,7 @@ module support_tb;
   localparam int Lookups = 300;
   localparam int Window = 48;
   localparam int Latency = 4;
+  localparam int CycleLimit = 200_000;
 
   // ===========================================================================
   // Device
@@ -195,6 +196,13 @@ module support_tb;
     #1;
     if (rst_n) check();
     advance_expect();
+
+    // cycle watchdog
+    if (cycle > CycleLimit) begin
+      $display("FAIL support_random (watchdog: no end after %0d cycles)", CycleLimit);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
   endtask
 
   // ===========================================================================
@@ -354,8 +362,8 @@ module support_tb;
 
     if (errors == 0 && updates > 0 && events > 0 && slots_full > 0) begin
       $display(
-          "PASS support_random (%0d decodes, %0d edge updates, %0d fills, %0d bank waits, %0d lookups, %0d full slots)",
-          Decodes, updates, events, waits, lookups_done, slots_full);
+          "PASS support_random (%0d decodes, %0d edge updates, %0d fills, %0d bank waits, %0d lookups, %0d full slots, %0d cycles)",
+          Decodes, updates, events, waits, lookups_done, slots_full, cycle);
       $display("1 passed, 0 failed");
     end else begin
       $display("FAIL support_random (%0d errors, %0d edge updates, %0d fills, %0d lookups)",
