@@ -7,7 +7,8 @@
 draw  picks lines once with shuf, half in control logic, and appends rows to
       the table, optionally from named files only. Existing rows are never
       changed.
-run   applies each enabled row to a copy of rtl/ and runs its test there.
+run   applies each enabled row, or the named ones, to a copy of rtl/ and runs
+      its test there.
 """
 
 import argparse
@@ -170,6 +171,8 @@ def run_row(row):
 
 def run(args):
     rows = [row for row in read_table() if row["enabled"] in ("yes", "waived")]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("FAIL no enabled mutant rows")
         return 1
@@ -199,6 +202,7 @@ def main():
     draw_parser.add_argument("--only", nargs="*", help="file name prefixes under rtl/units")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--ids", nargs="*", help="run these rows only")
     args = parser.parse_args()
     if args.command == "draw":
         args.default_test = {"uf": "unit_uf", "graph": "unit_engine",

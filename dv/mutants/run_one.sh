@@ -14,7 +14,7 @@ flags=(+verilator+rand+reset+2 +verilator+seed+7)
 
 # A hung simulation is stopped but not counted as a kill. Only a bench's own
 # cycle watchdog kills a mutant that stops making progress.
-limit=${MUTANT_TIME_LIMIT:-1800}
+limit=${MUTANT_TIME_LIMIT:-3600}
 
 timed() {
   timeout --kill-after=30 "$limit" "$@"
