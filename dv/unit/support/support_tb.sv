@@ -127,6 +127,12 @@ module support_tb;
   int unsigned                   waits;
   int unsigned                   cycle;
 
+  // Scrub issues of the last four cycles, newest first. An issue holds one
+  // of stage 0 to 2 for three cycles and may write in the fourth.
+  bit                            scrub_history      [                  4];
+  bit                            swept;
+  int unsigned                   swept_cycles;
+
   // Expected results per lane, each a delay line of the support latency
   bit                            expect_valid       [         GROW_LANES] [Latency];
   bit                            expect_event       [         GROW_LANES] [Latency];
@@ -192,10 +198,24 @@ module support_tb;
   endtask
 
   task automatic tick();
+    bit issue;
+    issue = swept && scrub_enable && (token_valid == '0) && !lookup_valid;
     @(posedge clk);
     #1;
     if (rst_n) check();
     advance_expect();
+
+    // scrub_idle against the issues in flight
+    for (int stage = 3; stage > 0; stage--) scrub_history[stage] = scrub_history[stage-1];
+    scrub_history[0] = issue;
+    if (swept) swept_cycles++;
+    if (scrub_idle && (scrub_history[0] || scrub_history[1] || scrub_history[2])) begin
+      fail("scrub idle with a scrub in flight");
+    end
+    if (!scrub_idle && swept_cycles > 4 && !(scrub_history[0] || scrub_history[1]
+        || scrub_history[2] || scrub_history[3])) begin
+      fail("scrub busy with no scrub in flight");
+    end
 
     // cycle watchdog
     if (cycle > CycleLimit) begin
@@ -316,6 +336,9 @@ module support_tb;
     slots_full     = 0;
     waits          = 0;
     cycle          = 0;
+    swept          = 1'b0;
+    swept_cycles   = 0;
+    for (int stage = 0; stage < 4; stage++) scrub_history[stage] = 1'b0;
     for (int addr = 0; addr < EDGE_MAX; addr++) begin
       weight_of[addr] = $urandom % 4;
       dead_of[addr]   = ($urandom % 16) == 0;
@@ -328,6 +351,7 @@ module support_tb;
     repeat (4) tick();
     rst_n = 1'b1;
     while (!sweep_done) tick();
+    swept = 1'b1;
 
     for (int decode = 0; decode < Decodes; decode++) begin
       int unsigned base;
