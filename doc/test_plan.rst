@@ -305,6 +305,9 @@ The support table test is listed below.
        cycle on a window of 48 edges, so bank conflicts and both ends of one
        edge meet often. Grants, fusion events and keep bits are checked per
        lane, and 300 lookups per decode run beside the scrub.
+       ``scrub_idle`` must be low while a scrub issued by the bench is in
+       stages 0 to 2 and high once none is in flight. A watchdog ends the
+       test as failed after 200,000 cycles (a passing run takes 13,116).
 
 3 Measurement Targets
 ---------------------
