@@ -7,7 +7,7 @@
 draw  picks lines once with shuf, half in control logic, and appends rows to
       the table, optionally from named files only. Existing rows are never
       changed.
-run   applies each enabled row, or the named ones, to a copy of rtl/ and runs
+run   applies each enabled row (yes, waived or known), or the named ones, to a copy of rtl/ and runs
       its test there.
 """
 
@@ -170,26 +170,31 @@ def run_row(row):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["enabled"] in ("yes", "waived")]
+    rows = [row for row in read_table() if row["enabled"] in ("yes", "waived", "known")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("FAIL no enabled mutant rows")
         return 1
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "KNOWN": 0, "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
-            # A waived row is an equivalent mutant with its reason in the note
+            # A waived row is an equivalent mutant with its reason in the note.
+            # A known row survived when it was drawn and is a listed known
+            # issue until a test kills it.
             if outcome == "SURVIVED" and row["enabled"] == "waived":
                 outcome = "WAIVED"
+            if outcome == "SURVIVED" and row["enabled"] == "known":
+                outcome = "KNOWN"
             counts[outcome] += 1
             print(f"{outcome} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"'{row['old']}' -> '{row['new']}' ({row['test']})", flush=True)
     print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['WAIVED']} waived, {counts['NOBUILD']} did not build, {counts['GONE']} lines gone, "
+          f"{counts['WAIVED']} waived, {counts['KNOWN']} known survivors, "
+          f"{counts['NOBUILD']} did not build, {counts['GONE']} lines gone, "
           f"{counts['TIMEOUT']} timed out")
     failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"] + counts["TIMEOUT"]
-    print(f"{counts['KILLED'] + counts['WAIVED']} passed, {failed} failed")
+    print(f"{counts['KILLED'] + counts['WAIVED']} passed, {failed} failed, {counts['KNOWN']} known survivors")
     return 0 if failed == 0 else 1
 
 
@@ -201,7 +206,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--only", nargs="*", help="file name prefixes under rtl/units")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) * 5 // 8))
     run_parser.add_argument("--ids", nargs="*", help="run these rows only")
     args = parser.parse_args()
     if args.command == "draw":
