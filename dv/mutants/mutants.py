@@ -7,8 +7,8 @@
 draw  picks lines once with shuf, half in control logic, and appends rows to
       the table, optionally from named files only. Existing rows are never
       changed.
-run   applies each enabled row (yes, waived or known), or the named ones, to a copy of rtl/ and runs
-      its test there.
+run   applies each enabled row (yes, waived or known), or the named ones,
+      to a copy of rtl/ and runs its test there.
 """
 
 import argparse
