@@ -57,6 +57,8 @@ set report_dir  $::env(REPORTS_DIR)
 set scenes      {slow fast}
 set period      [format %.2f [get_property [get_clocks core_clock] period]]
 set sram_margin [expr {0.2 * $period}]
+set logic_margin 1.0
+set margin_pairs 100
 set top_paths   20
 set unit_paths  5
 set max_ends    200000
@@ -263,6 +265,10 @@ set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
 set units        {}
 set worst_pairs  {}
 set worst_lines  {}
+set margin_lines {}
+set margin_seen  {}
+set below_logic  0
+set below_sram   0
 
 foreach scene $scenes {
   set ends [setup_ends $scene]
@@ -294,6 +300,26 @@ foreach scene $scenes {
       set unit_tns($key) [expr {$unit_tns($key) + $slack}]
       incr failing($scene)
       incr unit_failing($key)
+    }
+
+    # Slow corner endpoints short of their margin, SRAM access paths apart
+    if {$scene eq "slow" && $slack < $sram_margin * 1e-9} {
+      set sram_path [expr {([string first "/" [end_of $path_end]] >= 0 &&
+                            [string match "RM_IHPSG13_*" \
+                               [get_property [get_cells -of_objects [$path_end pin]] ref_name]]) ||
+                           ([string first "/" [start_of $path_end]] >= 0 &&
+                            [string match "RM_IHPSG13_*" \
+                               [get_property [get_cells -of_objects [start_pin $path_end]] ref_name]])}]
+      if {$sram_path} {
+        incr below_sram
+      } elseif {$slack < $logic_margin * 1e-9} {
+        incr below_logic
+        set pair [register_pair $path_end]
+        if {[llength $margin_seen] < $margin_pairs && [lsearch -exact $margin_seen $pair] < 0} {
+          lappend margin_seen $pair
+          lappend margin_lines [path_line $path_end]
+        }
+      }
     }
 
     # Distinct register pairs only, because one bus would fill the lists
@@ -390,6 +416,16 @@ puts $summary "Worst input path of each RAM wrapper, slow corner"
 puts $summary $path_header
 puts $summary [join $wrapper_lines "\n"]
 close $summary
+
+set margin [open $report_dir/sta_margin.txt w]
+puts $margin "Slow corner endpoints below [format %.2f $logic_margin] ns of slack, SRAM access\
+              paths apart: $below_logic."
+puts $margin "SRAM access path endpoints below [format %.2f $sram_margin] ns of slack: $below_sram."
+puts $margin ""
+puts $margin "Register pairs below [format %.2f $logic_margin] ns, at most $margin_pairs"
+puts $margin $path_header
+puts $margin [join $margin_lines "\n"]
+close $margin
 
 set worst [open $report_dir/sta_worst_paths.txt w]
 puts $worst $path_header
