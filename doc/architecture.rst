@@ -382,7 +382,7 @@ range from ``cq_cfg`` to ``cq_status``, which answers in the same cycle.
 4 Memories
 ----------
 
-Every RAM sits behind ``cq_sram_1p`` or ``cq_sram_2p``. Reads return data
+Every RAM sits behind the two-port wrapper ``cq_sram_2p``. Reads return data
 ``SRAM_LATENCY`` (2) cycles after the request, one cycle in the macro and
 one in a register after it. For synthesis the wrappers tile IHP SG13G2
 macros of at most 1,024 words and build arrays of at most 4,096 bits from
@@ -390,10 +390,9 @@ flops. The macro table and the selection of the smallest macro area are
 held once in ``cq_sram_pkg``.
 
 Macro inputs are driven from flops. The caller drives the wrapper inputs
-from flops, the two-port wrapper decodes the write row into one flop per
-row, and every row of a deep two-port RAM reads, with the addressed row
-picked behind the output registers. The single-port wrapper, which no unit
-uses at present, still decodes its row enables from its inputs.
+from flops, the wrapper decodes the write row into one flop per row, and
+every row of a deep RAM reads, with the addressed row picked behind the
+output registers.
 
 Per-decode state is made valid by generation tags, never by sweeping a RAM,
 and every RAM whose contents steer control is swept once after reset.
@@ -405,6 +404,34 @@ requests are registered one cycle ahead of the RAM, so ring layers reach the
 defect stream and record beats reach the prefetch FIFO ``SRAM_LATENCY + 1``
 cycles after the request is decided. The sweep of the record store shares
 the write register with the toggles.
+
+The round descriptor of every record slot of ``cq_frame`` is held in the
+round table, where slot ``s`` of buffer ``b`` is word ``b*LAYER_MAX + s``.
+A commit round is written from a register in the cycle after its handshake.
+A fetch cursor reads the committed rounds in header order, one per cycle,
+and its reads reach a four-entry round queue ``SRAM_LATENCY + 1`` cycles
+after the request is decided. The head register is loaded from the queue
+when the round is released, so a release normally finds its round already
+queued. The distance, bank, record length and logical flips of each slot
+stay in flops, because the toggle pipeline reads them at any slot.
+
+The memories of ``cq_frame`` at ``MAX_DISTANCE`` 17 are listed below.
+
+.. list-table:: Memories of cq_frame at MAX_DISTANCE 17
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Macros
+     - Contents
+   * - record store, one per buffer
+     - 340 x 64
+     - 2 of 512 x 32
+     - record images of 34 slots, read and cleared beat by beat
+   * - round table
+     - 68 x 86
+     - 3 of 256 x 32
+     - one ``cq_round_t`` per slot of both buffers
 
 The reset sweep of the root table writes one word of every bank per cycle.
 Its lengths are listed below.

@@ -7,21 +7,21 @@ module cq_frame_formal
 #(
     parameter int GROUP_MAX = 4
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            commit_valid,
-    input cq_round_t                       commit_round,
-    input logic                            commit_last,
-    input logic [GRAPHS-1:0]               toggle_valid,
-    input logic [GRAPHS-1:0][LAYER_W-1:0]  toggle_layer,
-    input logic [GRAPHS-1:0][ROW_W-1:0]    toggle_row,
-    input logic [GRAPHS-1:0][COL_W-1:0]    toggle_col,
-    input logic [GRAPHS-1:0][LAYER_W-1:0]  final_layers,
-    input logic [GRAPHS-1:0]               done,
-    input cq_bank_t [1:0]                  bank,
-    input logic                            head_ready,
-    input logic                            beat_ready,
-    input logic                            watch
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                commit_valid,
+    input cq_round_t                           commit_round,
+    input logic                                commit_last,
+    input logic      [GRAPHS-1:0]              toggle_valid,
+    input logic      [GRAPHS-1:0][LAYER_W-1:0] toggle_layer,
+    input logic      [GRAPHS-1:0][  ROW_W-1:0] toggle_row,
+    input logic      [GRAPHS-1:0][  COL_W-1:0] toggle_col,
+    input logic      [GRAPHS-1:0][LAYER_W-1:0] final_layers,
+    input logic      [GRAPHS-1:0]              done,
+    input cq_bank_t  [       1:0]              bank,
+    input logic                                head_ready,
+    input logic                                beat_ready,
+    input logic                                watch
 );
 
   localparam int CountW = 5;
@@ -35,19 +35,20 @@ module cq_frame_formal
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // ===========================================================================
   // Unit
   // ===========================================================================
 
-  cq_bank_if       bank_if ();
-  cq_commit_if     commit_if ();
+  cq_bank_if bank_if ();
+  cq_commit_if commit_if ();
   cq_correction_if xframe_if ();
   cq_correction_if zframe_if ();
-  cq_record_if     record_if ();
+  cq_record_if record_if ();
 
   logic watch_fire;
 
@@ -80,12 +81,12 @@ module cq_frame_formal
   // Commit contract
   // ===========================================================================
 
-  logic               commit_fire;
-  logic               commit_held;
-  cq_round_t          commit_round_previous;
-  logic               commit_last_previous;
-  logic [LAYER_W-1:0] group_count;
-  logic [LAYER_W-1:0] decode_count;
+  logic                    commit_fire;
+  logic                    commit_held;
+  cq_round_t               commit_round_previous;
+  logic                    commit_last_previous;
+  logic      [LAYER_W-1:0] group_count;
+  logic      [LAYER_W-1:0] decode_count;
 
   assign commit_fire = commit_valid && commit_if.ready;
 
@@ -127,8 +128,8 @@ module cq_frame_formal
   logic [GRAPHS-1:0][LAYER_W-1:0] final_previous;
   logic [GRAPHS-1:0]              toggle_held;
   logic [GRAPHS-1:0][LAYER_W-1:0] toggle_layer_previous;
-  logic [GRAPHS-1:0][ROW_W-1:0]   toggle_row_previous;
-  logic [GRAPHS-1:0][COL_W-1:0]   toggle_col_previous;
+  logic [GRAPHS-1:0][  ROW_W-1:0] toggle_row_previous;
+  logic [GRAPHS-1:0][  COL_W-1:0] toggle_col_previous;
   logic [GRAPHS-1:0]              toggle_ready;
 
   assign toggle_ready[GRAPH_X] = zframe_if.ready;
@@ -233,10 +234,12 @@ module cq_frame_formal
     end
   end
 
-  header_in_order : assert property (@(posedge clk)
+  header_in_order :
+  assert property (@(posedge clk)
       !rst_n || !head_fire || tag_seen == (watch_pending && watch_ahead == '0));
 
-  header_was_committed : assert property (@(posedge clk) !rst_n || !head_fire || in_flight != '0);
+  header_was_committed :
+  assert property (@(posedge clk) !rst_n || !head_fire || in_flight != '0);
 
   // ===========================================================================
   // Invariants for induction
@@ -244,22 +247,45 @@ module cq_frame_formal
 
   // Headers still to be taken form one sequence: the header register, the
   // rest of the head buffer from head_slot, then the whole newer buffer. The
-  // positions in that sequence tie the slot tags to the watch counters.
+  // positions in that sequence tie the slot tags to the watch counters. The
+  // rounds of the slots are held in the round table, a commit write pending
+  // in its write register taking the place of the word.
+  localparam int RoundAddressW = $clog2(FRAME_BUFFERS * LAYER_MAX);
+
+  function automatic logic [RoundAddressW-1:0] slot_address(logic buffer, int slot);
+    return RoundAddressW'(slot) + (buffer ? RoundAddressW'(LAYER_MAX) : '0);
+  endfunction
+
+  function automatic logic word_tag(logic [$bits(cq_round_t)-1:0] word);
+    cq_round_t round;
+    round = word;
+    return round.round[HEADER_ROUND_LSB];
+  endfunction
+
+  function automatic logic slot_tag(logic buffer, int slot);
+    logic [RoundAddressW-1:0] address;
+    address = slot_address(buffer, slot);
+    if (u_frame.round_write_valid && u_frame.round_write_address == address) begin
+      return u_frame.round_write_data.round[HEADER_ROUND_LSB];
+    end
+    return word_tag(u_frame.u_rounds.g_array.memory[address]);
+  endfunction
+
   logic                                  head_buffer;
   logic                                  other_buffer;
-  logic [                   LAYER_W-1:0] head_slot;
+  logic [      LAYER_W-1:0]              head_slot;
   logic                                  head_valid;
   logic                                  fill_buffer;
   logic                                  decode_buffer;
   logic                                  fill_open;
-  logic [             FRAME_BUFFERS-1:0] active;
-  logic [             FRAME_BUFFERS-1:0] filled;
-  logic [             FRAME_BUFFERS-1:0] complete;
-  logic [             FRAME_BUFFERS-1:0] headed;
-  logic [             FRAME_BUFFERS-1:0] waiting;
+  logic [FRAME_BUFFERS-1:0]              active;
+  logic [FRAME_BUFFERS-1:0]              filled;
+  logic [FRAME_BUFFERS-1:0]              complete;
+  logic [FRAME_BUFFERS-1:0]              headed;
+  logic [FRAME_BUFFERS-1:0]              waiting;
   logic [FRAME_BUFFERS-1:0][LAYER_W-1:0] count;
-  logic [                    CountW-1:0] head_left;
-  logic [                    CountW-1:0] other_left;
+  logic [       CountW-1:0]              head_left;
+  logic [       CountW-1:0]              other_left;
   logic                                  tags_ok;
 
   assign head_buffer   = u_frame.head_buffer;
@@ -290,65 +316,77 @@ module cq_frame_formal
 
       if (waiting[head_buffer] && LAYER_W'(s) >= head_slot && LAYER_W'(s) < count[head_buffer]) begin
         position = CountW'(head_valid) + CountW'(LAYER_W'(s) - head_slot);
-        tag      = u_frame.slot_round[head_buffer][s].round[HEADER_ROUND_LSB];
+        tag      = slot_tag(head_buffer, s);
         if (tag != (watch_pending && watch_ahead == position)) tags_ok = 1'b0;
       end
       if (waiting[other_buffer] && LAYER_W'(s) < count[other_buffer]) begin
         position = CountW'(head_valid) + head_left + CountW'(s);
-        tag      = u_frame.slot_round[other_buffer][s].round[HEADER_ROUND_LSB];
+        tag      = slot_tag(other_buffer, s);
         if (tag != (watch_pending && watch_ahead == position)) tags_ok = 1'b0;
       end
     end
   end
 
-  inv_in_flight : assert property (@(posedge clk)
+  inv_in_flight :
+  assert property (@(posedge clk)
       !rst_n || in_flight == CountW'(head_valid) + head_left + other_left);
 
-  inv_tags : assert property (@(posedge clk) !rst_n || tags_ok);
+  inv_tags :
+  assert property (@(posedge clk) !rst_n || tags_ok);
 
-  inv_watch : assert property (@(posedge clk)
+  inv_watch :
+  assert property (@(posedge clk)
       !rst_n || !watch_pending || (watch_used && watch_ahead < in_flight));
 
-  inv_head_slot : assert property (@(posedge clk)
+  inv_head_slot :
+  assert property (@(posedge clk)
       !rst_n || (waiting[head_buffer] ? (head_slot <= count[head_buffer]
                                          && (!filled[head_buffer] || head_slot < count[head_buffer]))
                                       : (head_slot == '0 && head_buffer == fill_buffer
                                          && !waiting[other_buffer])));
 
-  inv_buffer_order : assert property (@(posedge clk)
+  inv_buffer_order :
+  assert property (@(posedge clk)
       !rst_n || !waiting[other_buffer]
       || (waiting[head_buffer] && filled[head_buffer] && decode_buffer == other_buffer));
 
-  inv_fill : assert property (@(posedge clk)
+  inv_fill :
+  assert property (@(posedge clk)
       !rst_n || (fill_open ? fill_buffer == decode_buffer
                            : (fill_buffer != decode_buffer || active == '0))
       && (!active[decode_buffer] || filled[decode_buffer] || fill_open));
 
-  inv_older : assert property (@(posedge clk)
+  inv_older :
+  assert property (@(posedge clk)
       !rst_n || !active[!decode_buffer] || (filled[!decode_buffer] && complete[!decode_buffer]));
 
-  inv_release_reset : assert property (@(posedge clk)
+  inv_release_reset :
+  assert property (@(posedge clk)
       !rst_n || !fill_open || (u_frame.done_seen == '0 && u_frame.final_count == '0));
 
-  inv_group : assert property (@(posedge clk)
+  inv_group :
+  assert property (@(posedge clk)
       !rst_n || (group_count == (fill_open ? count[fill_buffer] : '0)
                  && group_count < LAYER_W'(GROUP_MAX)));
 
   for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer_invariant
-    inv_count : assert property (@(posedge clk)
+    inv_count :
+    assert property (@(posedge clk)
         !rst_n || (count[b] <= LAYER_W'(GROUP_MAX) && (!active[b] || count[b] != '0)));
 
-    inv_release : assert property (@(posedge clk) !rst_n || u_frame.release_limit[b] <= count[b]);
+    inv_release :
+    assert property (@(posedge clk) !rst_n || u_frame.release_limit[b] <= count[b]);
   end
 
   // The frame index of the release state is the graph index flipped
   for (genvar g = 0; g < GRAPHS; g++) begin : g_engine_invariant
     localparam int Frame = GRAPHS - 1 - g;
 
-    inv_final : assert property (@(posedge clk)
-        !rst_n || u_frame.final_count[Frame] <= count[decode_buffer]);
+    inv_final :
+    assert property (@(posedge clk) !rst_n || u_frame.final_count[Frame] <= count[decode_buffer]);
 
-    inv_busy : assert property (@(posedge clk)
+    inv_busy :
+    assert property (@(posedge clk)
         !rst_n || !engine_busy[g]
         || (active[decode_buffer] && filled[decode_buffer] && !complete[decode_buffer]
             && decode_count == count[decode_buffer] && !u_frame.done_seen[Frame]));
@@ -363,26 +401,136 @@ module cq_frame_formal
       end
     end
 
-    inv_done : assert property (@(posedge clk)
+    inv_done :
+    assert property (@(posedge clk)
         !rst_n || !done_in_flight
         || (!engine_busy[g] && !u_frame.done_seen[Frame] && active[decode_buffer]
             && filled[decode_buffer] && !complete[decode_buffer]));
   end
 
+  // Rounds are fetched ahead of the head cursor in the same order. The
+  // fetched rounds not yet loaded sit in the round queue from its oldest
+  // entry, then in the three read stages from the oldest, and each of them
+  // carries the tag of its position in the header sequence.
+  logic                     fetch_buffer;
+  logic [      LAYER_W-1:0] fetch_slot;
+  logic [FRAME_BUFFERS-1:0] fetched;
+  logic [FRAME_BUFFERS-1:0] fetching;
+  logic [       CountW-1:0] fetch_left;
+  logic [       CountW-1:0] fetch_other_left;
+  logic [       CountW-1:0] fetch_ahead;
+  logic [              2:0] round_stage_valid;
+  logic [              2:0] round_stage_tag;
+  logic                     fetch_tags_ok;
+
+  assign fetch_buffer = u_frame.fetch_buffer;
+  assign fetch_slot = u_frame.fetch_slot;
+  assign fetched = u_frame.buffer_fetched;
+  assign fetching = active & ~fetched;
+  assign fetch_left = fetching[fetch_buffer] ? CountW'(count[fetch_buffer] - fetch_slot) : '0;
+  assign fetch_other_left = fetching[!fetch_buffer] ? CountW'(count[!fetch_buffer]) : '0;
+  assign fetch_ahead = CountW'(u_frame.u_round_queue.count) + CountW'(u_frame.round_inflight);
+
+  // Stage 0 is the read request, stage 1 the RAM output and stage 2 the
+  // wrapper output register
+  assign round_stage_valid = u_frame.round_pending;
+  assign round_stage_tag = {
+    word_tag(u_frame.round_read_data),
+    word_tag(u_frame.u_rounds.g_array.array_data),
+    word_tag(u_frame.u_rounds.g_array.memory[u_frame.round_read_address])
+  };
+
+  always_comb begin
+    logic [CountW-1:0] position;
+
+    fetch_tags_ok = 1'b1;
+    position = CountW'(head_valid);
+    for (int j = 0; j < 4; j++) begin
+      logic [1:0] index;
+      index = 2'(u_frame.u_round_queue.read_index) + 2'(j);
+      if (3'(j) < u_frame.u_round_queue.count) begin
+        if (word_tag(
+                u_frame.u_round_queue.storage[index]
+            ) != (watch_pending && watch_ahead == position)) begin
+          fetch_tags_ok = 1'b0;
+        end
+        position = position + 1'b1;
+      end
+    end
+    for (int k = 2; k >= 0; k--) begin
+      if (round_stage_valid[k]) begin
+        if (round_stage_tag[k] != (watch_pending && watch_ahead == position)) fetch_tags_ok = 1'b0;
+        position = position + 1'b1;
+      end
+    end
+  end
+
+  inv_fetch_count :
+  assert property (@(posedge clk)
+      !rst_n || head_left + other_left == fetch_ahead + fetch_left + fetch_other_left);
+
+  inv_fetch_tags :
+  assert property (@(posedge clk) !rst_n || fetch_tags_ok);
+
+  inv_fetch_slot :
+  assert property (@(posedge clk)
+      !rst_n || (fetching[fetch_buffer] ? (fetch_slot <= count[fetch_buffer]
+                                           && (!filled[fetch_buffer]
+                                               || fetch_slot < count[fetch_buffer]))
+                                        : (fetch_slot == '0 && fetch_buffer == fill_buffer
+                                           && !fetching[!fetch_buffer])));
+
+  inv_fetch_order :
+  assert property (@(posedge clk)
+      !rst_n || !fetching[!fetch_buffer]
+      || (fetching[fetch_buffer] && filled[fetch_buffer] && decode_buffer == !fetch_buffer));
+
+  inv_fetch_ahead :
+  assert property (@(posedge clk)
+      !rst_n || !fetching[fetch_buffer] || !waiting[head_buffer]
+      || (fetch_buffer == head_buffer ? fetch_slot >= head_slot : fetched[head_buffer]));
+
+  // While the fetch cursor is in a buffer, a fetched buffer that still has
+  // headers to give is the one the head cursor is in
+  inv_fetch_behind :
+  assert property (@(posedge clk)
+      !rst_n || !fetching[fetch_buffer] || !(waiting[!fetch_buffer] && fetched[!fetch_buffer])
+      || head_buffer == !fetch_buffer);
+
+  inv_round_queue :
+  assert property (@(posedge clk)
+      !rst_n || (u_frame.u_round_queue.count <= 3'(4)
+                 && u_frame.u_round_queue.write_index
+                    == 2'(u_frame.u_round_queue.read_index) + 2'(u_frame.u_round_queue.count)
+                 && u_frame.round_inflight == 3'(round_stage_valid[0]) + 3'(round_stage_valid[1])
+                                              + 3'(round_stage_valid[2])
+                 && fetch_ahead <= CountW'(4)));
+
+  inv_round_read :
+  assert property (@(posedge clk)
+      !rst_n || !(round_stage_valid[0] && u_frame.round_write_valid
+                  && u_frame.round_write_address == u_frame.round_read_address));
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_fetch_invariant
+    inv_fetched :
+    assert property (@(posedge clk)
+        !rst_n || ((!headed[b] || fetched[b]) && (!fetched[b] || filled[b])));
+  end
+
   // Buffers are freed in the order they were opened. Beats are read and
   // drained in that order too, and each read buffer has one end marker in
   // flight until it is drained.
-  logic                            beat_buffer;
-  logic [             LAYER_W-1:0] beat_slot;
-  logic [       FRAME_BUFFERS-1:0] read;
-  logic [       FRAME_BUFFERS-1:0] drained;
-  logic [       FRAME_BUFFERS-1:0] reading;
-  logic                            older_buffer;
-  logic [                     7:0] marker_valid;
-  logic [                     7:0] marker_buffer;
-  logic [FRAME_BUFFERS-1:0][  3:0] marker_count;
-  logic                            first_marker;
-  logic                            first_marker_buffer;
+  logic                          beat_buffer;
+  logic [      LAYER_W-1:0]      beat_slot;
+  logic [FRAME_BUFFERS-1:0]      read;
+  logic [FRAME_BUFFERS-1:0]      drained;
+  logic [FRAME_BUFFERS-1:0]      reading;
+  logic                          older_buffer;
+  logic [              7:0]      marker_valid;
+  logic [              7:0]      marker_buffer;
+  logic [FRAME_BUFFERS-1:0][3:0] marker_count;
+  logic                          first_marker;
+  logic                          first_marker_buffer;
 
   assign beat_buffer  = u_frame.beat_buffer;
   assign beat_slot    = u_frame.beat_slot;
@@ -419,23 +567,28 @@ module cq_frame_formal
     end
   end
 
-  inv_beat_slot : assert property (@(posedge clk)
+  inv_beat_slot :
+  assert property (@(posedge clk)
       !rst_n || (reading[beat_buffer] ? (beat_slot <= count[beat_buffer]
                                          && (!filled[beat_buffer] || beat_slot < count[beat_buffer]))
                                       : (beat_slot == '0 && beat_buffer == fill_buffer
                                          && !reading[!beat_buffer])));
 
-  inv_read_order : assert property (@(posedge clk)
+  inv_read_order :
+  assert property (@(posedge clk)
       !rst_n || !reading[!beat_buffer]
       || (reading[beat_buffer] && filled[beat_buffer] && decode_buffer == !beat_buffer));
 
   for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_marker_invariant
-    inv_markers : assert property (@(posedge clk)
+    inv_markers :
+    assert property (@(posedge clk)
         !rst_n || marker_count[b] == 4'(active[b] && read[b] && !drained[b]));
 
-    inv_drained_read : assert property (@(posedge clk) !rst_n || !drained[b] || read[b]);
+    inv_drained_read :
+    assert property (@(posedge clk) !rst_n || !drained[b] || read[b]);
 
-    inv_flags : assert property (@(posedge clk)
+    inv_flags :
+    assert property (@(posedge clk)
         !rst_n || !(headed[b] || read[b] || drained[b] || complete[b]) || filled[b]);
   end
 
@@ -446,7 +599,8 @@ module cq_frame_formal
     if (prefetch_end >= 4'd5) prefetch_end = prefetch_end - 4'd5;
   end
 
-  inv_prefetch : assert property (@(posedge clk)
+  inv_prefetch :
+  assert property (@(posedge clk)
       !rst_n || (u_frame.u_prefetch.count <= 3'(5)
                  && u_frame.u_prefetch.read_index <= 3'(4)
                  && 4'(u_frame.u_prefetch.write_index) == prefetch_end
@@ -454,10 +608,12 @@ module cq_frame_formal
                                         + 3'(u_frame.return_valid[2])
                  && 4'(u_frame.inflight) + 4'(u_frame.u_prefetch.count) <= 4'(5)));
 
-  inv_marker_order : assert property (@(posedge clk)
+  inv_marker_order :
+  assert property (@(posedge clk)
       !rst_n || marker_count[0] == '0 || marker_count[1] == '0 || first_marker_buffer == older_buffer);
 
-  inv_free_order : assert property (@(posedge clk)
+  inv_free_order :
+  assert property (@(posedge clk)
       !rst_n || !active[older_buffer]
       || (active[decode_buffer] && (!read[decode_buffer] || read[older_buffer])
           && (!drained[decode_buffer] || drained[older_buffer])
@@ -467,7 +623,7 @@ module cq_frame_formal
   // Reachability
   // ===========================================================================
 
-  tagged_header_taken : cover property (@(posedge clk)
-      rst_n && head_fire && tag_seen && in_flight > CountW'(2));
+  tagged_header_taken :
+  cover property (@(posedge clk) rst_n && head_fire && tag_seen && in_flight > CountW'(2));
 
 endmodule

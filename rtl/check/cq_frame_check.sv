@@ -5,7 +5,8 @@
 module cq_frame_check
   import cq_pkg::*;
 #(
-    parameter int STORE_LATENCY = SRAM_LATENCY + 1
+    parameter int STORE_LATENCY   = SRAM_LATENCY + 1,
+    parameter int ROUND_ADDRESS_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +39,14 @@ module cq_frame_check
     input logic [FRAME_BUFFERS-1:0] store_out_valid,
     input logic                     return_valid,
     input logic                     prefetch_push_ready,
+
+    // round table
+    input logic                       round_write_valid,
+    input logic [ROUND_ADDRESS_W-1:0] round_write_address,
+    input logic                       round_read_enable,
+    input logic [ROUND_ADDRESS_W-1:0] round_read_address,
+    input logic                       round_return,
+    input logic                       round_queue_push_ready,
 
     // records
     input logic                   head_valid,
@@ -154,6 +163,20 @@ module cq_frame_check
   else $error("prefetch FIFO overflow");
 
   // ===========================================================================
+  // Round table
+  // ===========================================================================
+
+  round_queue_room :
+  assert property (round_return |-> round_queue_push_ready)
+  else $error("round queue overflow");
+
+  // The RAM returns the old word to a read beside a write of the same address
+  round_read_after_write :
+  assert property (round_read_enable && round_write_valid |->
+      round_read_address != round_write_address)
+  else $error("round %0d read in the cycle of its commit write", round_read_address);
+
+  // ===========================================================================
   // Records
   // ===========================================================================
 
@@ -208,40 +231,47 @@ module cq_frame_check
 endmodule
 
 bind cq_frame cq_frame_check #(
-    .STORE_LATENCY(StoreLatency)
+    .STORE_LATENCY  (StoreLatency),
+    .ROUND_ADDRESS_W(RoundAddressW)
 ) u_frame_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .commit_valid       (commit_if.valid),
-    .commit_ready       (commit_if.ready),
-    .commit_round       (commit_if.round),
-    .commit_last        (commit_if.last),
-    .commit_fire        (commit_fire),
-    .fill_open          (fill_open),
-    .commit_slot        (commit_slot),
-    .stores_ready       (stores_ready),
-    .toggle_valid       ({zframe_if.valid, xframe_if.valid}),
-    .toggle_ready       ({zframe_if.ready, xframe_if.ready}),
-    .toggle_layer       ({zframe_if.layer, xframe_if.layer}),
-    .toggle_row         ({zframe_if.qubit_row, xframe_if.qubit_row}),
-    .toggle_col         ({zframe_if.qubit_col, xframe_if.qubit_col}),
-    .final_layers       ({zframe_if.final_layers, xframe_if.final_layers}),
-    .done               ({zframe_if.done, xframe_if.done}),
-    .decode_buffer      (decode_buffer),
-    .buffer_count       (buffer_count),
-    .store_ready        (store_ready),
-    .store_toggle       (store_toggle),
-    .store_read         (store_read),
-    .store_out_valid    (store_out_valid),
-    .return_valid       (return_valid[StoreLatency-1]),
-    .prefetch_push_ready(prefetch_push_ready),
-    .head_valid         (record_if.head_valid),
-    .head_ready         (record_if.head_ready),
-    .head_round         (record_if.head_round),
-    .logical_x          (record_if.logical_x),
-    .logical_z          (record_if.logical_z),
-    .beat_valid         (record_if.beat_valid),
-    .beat_ready         (record_if.beat_ready),
-    .beat_data          (record_if.beat_data),
-    .beat_last          (record_if.beat_last)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .commit_valid          (commit_if.valid),
+    .commit_ready          (commit_if.ready),
+    .commit_round          (commit_if.round),
+    .commit_last           (commit_if.last),
+    .commit_fire           (commit_fire),
+    .fill_open             (fill_open),
+    .commit_slot           (commit_slot),
+    .stores_ready          (stores_ready),
+    .toggle_valid          ({zframe_if.valid, xframe_if.valid}),
+    .toggle_ready          ({zframe_if.ready, xframe_if.ready}),
+    .toggle_layer          ({zframe_if.layer, xframe_if.layer}),
+    .toggle_row            ({zframe_if.qubit_row, xframe_if.qubit_row}),
+    .toggle_col            ({zframe_if.qubit_col, xframe_if.qubit_col}),
+    .final_layers          ({zframe_if.final_layers, xframe_if.final_layers}),
+    .done                  ({zframe_if.done, xframe_if.done}),
+    .decode_buffer         (decode_buffer),
+    .buffer_count          (buffer_count),
+    .store_ready           (store_ready),
+    .store_toggle          (store_toggle),
+    .store_read            (store_read),
+    .store_out_valid       (store_out_valid),
+    .return_valid          (return_valid[StoreLatency-1]),
+    .prefetch_push_ready   (prefetch_push_ready),
+    .round_write_valid     (round_write_valid),
+    .round_write_address   (round_write_address),
+    .round_read_enable     (round_pending[0]),
+    .round_read_address    (round_read_address),
+    .round_return          (round_pending[RoundLatency-1]),
+    .round_queue_push_ready(round_queue_push_ready),
+    .head_valid            (record_if.head_valid),
+    .head_ready            (record_if.head_ready),
+    .head_round            (record_if.head_round),
+    .logical_x             (record_if.logical_x),
+    .logical_z             (record_if.logical_z),
+    .beat_valid            (record_if.beat_valid),
+    .beat_ready            (record_if.beat_ready),
+    .beat_data             (record_if.beat_data),
+    .beat_last             (record_if.beat_last)
 );

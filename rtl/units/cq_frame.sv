@@ -27,6 +27,11 @@ module cq_frame
   localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int FrameX = 0;
   localparam int FrameZ = 1;
+  localparam int RoundWords = FRAME_BUFFERS * LAYER_MAX;
+  localparam int RoundAddressW = $clog2(RoundWords);
+  localparam int RoundLatency = SRAM_LATENCY + 1;
+  localparam int RoundDepth = 4;
+  localparam int RoundCountW = $clog2(RoundDepth + 1);
 
   // Store read data comes one cycle after SRAM_LATENCY, because the store
   // registers every request ahead of its RAM
@@ -48,7 +53,8 @@ module cq_frame
   // Buffer and slot state
   // ===========================================================================
 
-  cq_round_t [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_round;
+  logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0][    DIST_W-1:0] slot_distance;
+  logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_bank;
   logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0][BEAT_IDX_W-1:0] slot_beats;
   logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_flip_x;
   logic      [FRAME_BUFFERS-1:0][LAYER_MAX-1:0]                 slot_flip_z;
@@ -56,6 +62,7 @@ module cq_frame
   logic      [FRAME_BUFFERS-1:0]                                buffer_active;
   logic      [FRAME_BUFFERS-1:0]                                buffer_filled;
   logic      [FRAME_BUFFERS-1:0]                                buffer_complete;
+  logic      [FRAME_BUFFERS-1:0]                                buffer_fetched;
   logic      [FRAME_BUFFERS-1:0]                                buffer_headed;
   logic      [FRAME_BUFFERS-1:0]                                buffer_read;
   logic      [FRAME_BUFFERS-1:0]                                buffer_drained;
@@ -70,11 +77,17 @@ module cq_frame
   logic      [FRAME_BUFFERS-1:0]                                store_ready;
   logic                                                         stores_ready;
 
+  logic                                                         fetch_buffer;
+  logic      [      LAYER_W-1:0]                                fetch_slot;
+  logic                                                         fetch_issue;
+  logic                                                         fetch_wrap;
   logic                                                         head_buffer;
   logic      [      LAYER_W-1:0]                                head_slot;
   logic                                                         head_load;
   logic                                                         head_wrap;
   logic                                                         head_valid;
+  logic                                                         head_queued;
+  cq_round_t                                                    head_queue_round;
   cq_round_t                                                    head_round;
   logic                                                         head_flip_x;
   logic                                                         head_flip_z;
@@ -112,8 +125,9 @@ module cq_frame
 
   always_ff @(posedge clk) begin
     if (commit_fire) begin
-      slot_round[fill_buffer][commit_slot] <= commit_if.round;
-      slot_beats[fill_buffer][commit_slot] <= commit_beats;
+      slot_distance[fill_buffer][commit_slot] <= commit_distance;
+      slot_bank[fill_buffer][commit_slot]     <= commit_if.round.bank;
+      slot_beats[fill_buffer][commit_slot]    <= commit_beats;
     end
   end
 
@@ -182,7 +196,7 @@ module cq_frame
   end
 
   // Stage B, dense index q = r*d + c, d*d and the fixed index
-  assign toggle_a_distance = slot_round[decode_buffer][toggle_a_slot].distance;
+  assign toggle_a_distance = slot_distance[decode_buffer][toggle_a_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -198,7 +212,7 @@ module cq_frame
     toggle_b_dense  <= DenseW'(toggle_a_row) * DenseW'(toggle_a_distance) + DenseW'(toggle_a_col);
     toggle_b_square <= DenseW'(toggle_a_distance) * DenseW'(toggle_a_distance);
     toggle_b_fixed  <= QUBIT_W'(toggle_a_row) * QUBIT_W'(MAX_DISTANCE) + QUBIT_W'(toggle_a_col);
-    toggle_b_bank   <= slot_round[decode_buffer][toggle_a_slot].bank;
+    toggle_b_bank   <= slot_bank[decode_buffer][toggle_a_slot];
   end
 
   // Stage C, word address, bit offset and cut bit
@@ -317,6 +331,7 @@ module cq_frame
       buffer_active   <= '0;
       buffer_filled   <= '0;
       buffer_complete <= '0;
+      buffer_fetched  <= '0;
       buffer_headed   <= '0;
       buffer_read     <= '0;
       buffer_drained  <= '0;
@@ -332,6 +347,7 @@ module cq_frame
           buffer_active[fill_buffer]   <= 1'b1;
           buffer_filled[fill_buffer]   <= 1'b0;
           buffer_complete[fill_buffer] <= 1'b0;
+          buffer_fetched[fill_buffer]  <= 1'b0;
           buffer_headed[fill_buffer]   <= 1'b0;
           buffer_read[fill_buffer]     <= 1'b0;
           buffer_drained[fill_buffer]  <= 1'b0;
@@ -344,6 +360,7 @@ module cq_frame
       end
 
       if (decoding && (&done_seen)) buffer_complete[decode_buffer] <= 1'b1;
+      if (fetch_wrap) buffer_fetched[fetch_buffer] <= 1'b1;
       if (head_wrap) buffer_headed[head_buffer] <= 1'b1;
       if (beat_wrap) buffer_read[beat_buffer] <= 1'b1;
       if (drain_pop) buffer_drained[drain_buffer] <= 1'b1;
@@ -351,13 +368,118 @@ module cq_frame
   end
 
   // ===========================================================================
+  // Round table
+  // ===========================================================================
+
+  logic                          round_write_valid;
+  logic      [RoundAddressW-1:0] round_write_address;
+  cq_round_t                     round_write_data;
+  logic      [ RoundLatency-1:0] round_pending;
+  logic      [RoundAddressW-1:0] round_read_address;
+  cq_round_t                     round_read_data;
+  logic      [  RoundCountW-1:0] round_inflight;
+  logic      [  RoundCountW-1:0] round_queue_count;
+  // Credits keep the round queue from overflowing, and the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          round_queue_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [RoundAddressW-1:0] slot_address(logic buffer, logic [LAYER_W-1:0] slot);
+    return RoundAddressW'(slot) + (buffer ? RoundAddressW'(LAYER_MAX) : '0);
+  endfunction
+
+  // Commit writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_write_valid <= 1'b0;
+    end else begin
+      round_write_valid <= commit_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    round_write_address <= slot_address(fill_buffer, commit_slot);
+    round_write_data    <= commit_if.round;
+  end
+
+  // Rounds are fetched in head order as soon as they are committed, so the
+  // queue normally holds the next head before its release. Four entries
+  // pass four rounds in five cycles, more than records of two beats need.
+  assign fetch_issue = buffer_active[fetch_buffer] && !buffer_fetched[fetch_buffer] &&
+      (fetch_slot < buffer_count[fetch_buffer]) &&
+      ((round_inflight + round_queue_count) < RoundCountW'(RoundDepth));
+  assign fetch_wrap = fetch_issue && buffer_filled[fetch_buffer] &&
+      (fetch_slot + 1'b1 == buffer_count[fetch_buffer]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_buffer <= 1'b0;
+      fetch_slot   <= '0;
+    end else if (fetch_issue) begin
+      if (fetch_wrap) begin
+        fetch_buffer <= !fetch_buffer;
+        fetch_slot   <= '0;
+      end else begin
+        fetch_slot <= fetch_slot + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_issue) round_read_address <= slot_address(fetch_buffer, fetch_slot);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_pending  <= '0;
+      round_inflight <= '0;
+    end else begin
+      round_pending <= {round_pending[RoundLatency-2:0], fetch_issue};
+      if (fetch_issue && !round_pending[RoundLatency-1]) begin
+        round_inflight <= round_inflight + 1'b1;
+      end else if (round_pending[RoundLatency-1] && !fetch_issue) begin
+        round_inflight <= round_inflight - 1'b1;
+      end
+    end
+  end
+
+  cq_sram_2p #(
+      .WORDS(RoundWords),
+      .WIDTH($bits(cq_round_t))
+  ) u_rounds (
+      .clk          (clk),
+      .read_enable  (round_pending[0]),
+      .read_address (round_read_address),
+      .read_data    (round_read_data),
+      .write_enable (round_write_valid),
+      .write_address(round_write_address),
+      .write_data   (round_write_data)
+  );
+
+  cq_fifo #(
+      .WIDTH($bits(cq_round_t)),
+      .DEPTH(RoundDepth)
+  ) u_round_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(round_pending[RoundLatency-1]),
+      .push_ready(round_queue_push_ready),
+      .push_data (round_read_data),
+      .pop_valid (head_queued),
+      .pop_ready (head_load),
+      .pop_data  (head_queue_round),
+      .count     (round_queue_count)
+  );
+
+  // ===========================================================================
   // Record heads
   // ===========================================================================
 
-  // Either cursor may reach a buffer again before it has been freed, so a
-  // buffer whose records were all taken is skipped until its next decode.
+  // A cursor may reach a buffer again before it has been freed, so a buffer
+  // whose records were all taken is skipped until its next decode.
   assign head_load = buffer_active[head_buffer] && !buffer_headed[head_buffer] &&
-      (head_slot < release_limit[head_buffer]) && (!head_valid || record_if.head_ready);
+      (head_slot < release_limit[head_buffer]) && head_queued &&
+      (!head_valid || record_if.head_ready);
   assign head_wrap = head_load && buffer_filled[head_buffer] &&
       (head_slot + 1'b1 == buffer_count[head_buffer]);
 
@@ -381,7 +503,7 @@ module cq_frame
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_round  <= slot_round[head_buffer][head_slot];
+      head_round  <= head_queue_round;
       head_flip_x <= slot_flip_x[head_buffer][head_slot];
       head_flip_z <= slot_flip_z[head_buffer][head_slot];
     end
