@@ -50,7 +50,7 @@ except those for the shared blocks and the support table.
      - SystemVerilog bench, random edge tokens on four lanes within a small
        edge window and six-slot lookups, compared with a reference array
    * - ``dv/unit/common``
-     - ``cq_fifo``, ``cq_sram_1p``, ``cq_sram_2p``
+     - ``cq_fifo``, ``cq_sram_2p``
      - none
      - SystemVerilog bench, behavioural and macro views of the wrappers
 

@@ -18,7 +18,6 @@ rtl/if/cq_record_if.sv
 rtl/if/cq_status_if.sv
 rtl/if/cq_reg_if.sv
 rtl/common/cq_sram_pkg.sv
-rtl/common/cq_sram_1p.sv
 rtl/common/cq_sram_2p.sv
 rtl/common/cq_fifo.sv
 rtl/units/cq_cfg.sv

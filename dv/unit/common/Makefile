@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile  Unit tests for the shared RAMs and FIFO
+# Makefile  Unit tests for the RAM wrapper and FIFO
 # =============================================================================
 
 ROOT      := $(abspath ../../..)
@@ -10,14 +10,12 @@ VERILATOR ?= verilator
 SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 
 RTL := $(ROOT)/rtl/common/cq_sram_pkg.sv \
-       $(ROOT)/rtl/common/cq_sram_1p.sv \
        $(ROOT)/rtl/common/cq_sram_2p.sv \
        $(ROOT)/rtl/common/cq_fifo.sv \
        $(ROOT)/rtl/check/cq_fifo_check.sv \
        $(ROOT)/rtl/check/cq_common_bind.sv
 
-BENCH := sram_1p_bench.sv \
-         sram_2p_bench.sv \
+BENCH := sram_2p_bench.sv \
          fifo_bench.sv \
          common_tb.sv
 
@@ -32,7 +30,6 @@ FLAGS := --binary --timing --assert \
 MACRO_FLAGS := +define+SYNTHESIS +define+FUNCTIONAL \
                --timescale 1ns/1ps -Wno-WIDTHTRUNC -Wno-DEFOVERRIDE \
                -y $(SRAM_MODELS) \
-               $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
                $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
                $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_ideal.v
 

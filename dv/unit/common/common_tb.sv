@@ -1,60 +1,18 @@
 // =============================================================================
-// common_tb.sv  Testbench top for the shared RAMs and FIFO
+// common_tb.sv  Testbench top for the RAM wrapper and FIFO
 // =============================================================================
 
 module common_tb;
 
   localparam int Cycles = 20000;
   localparam int ClockPeriod = 10;
-  localparam int Benches = 12;
+  localparam int Benches = 8;
 
   logic               clk = 1'b0;
   logic [Benches-1:0] done;
   int                 errors     [Benches];
 
   always #(ClockPeriod / 2) clk = ~clk;
-
-  // ===========================================================================
-  // Single-port RAMs
-  // ===========================================================================
-
-  // Flops, one 256x48 macro, two 64x64 macros, and 3x3 tiles of 512x8
-  sram_1p_bench #(
-      .WORDS (16),
-      .WIDTH (8),
-      .CYCLES(Cycles)
-  ) u_sram_1p_16x8 (
-      .clk(clk),
-      .done(done[0]),
-      .errors(errors[0])
-  );
-  sram_1p_bench #(
-      .WORDS (200),
-      .WIDTH (36),
-      .CYCLES(Cycles)
-  ) u_sram_1p_200x36 (
-      .clk(clk),
-      .done(done[1]),
-      .errors(errors[1])
-  );
-  sram_1p_bench #(
-      .WORDS (64),
-      .WIDTH (100),
-      .CYCLES(Cycles)
-  ) u_sram_1p_64x100 (
-      .clk(clk),
-      .done(done[2]),
-      .errors(errors[2])
-  );
-  sram_1p_bench #(
-      .WORDS (1500),
-      .WIDTH (20),
-      .CYCLES(Cycles)
-  ) u_sram_1p_1500x20 (
-      .clk(clk),
-      .done(done[3]),
-      .errors(errors[3])
-  );
 
   // ===========================================================================
   // Two-port RAMs
@@ -67,8 +25,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_sram_2p_100x40 (
       .clk(clk),
-      .done(done[4]),
-      .errors(errors[4])
+      .done(done[0]),
+      .errors(errors[0])
   );
   sram_2p_bench #(
       .WORDS (64),
@@ -76,8 +34,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_sram_2p_64x96 (
       .clk(clk),
-      .done(done[5]),
-      .errors(errors[5])
+      .done(done[1]),
+      .errors(errors[1])
   );
   sram_2p_bench #(
       .WORDS (300),
@@ -85,8 +43,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_sram_2p_300x22 (
       .clk(clk),
-      .done(done[6]),
-      .errors(errors[6])
+      .done(done[2]),
+      .errors(errors[2])
   );
   sram_2p_bench #(
       .WORDS (2000),
@@ -94,8 +52,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_sram_2p_2000x12 (
       .clk(clk),
-      .done(done[7]),
-      .errors(errors[7])
+      .done(done[3]),
+      .errors(errors[3])
   );
   sram_2p_bench #(
       .WORDS (128),
@@ -103,8 +61,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_sram_2p_128x40 (
       .clk(clk),
-      .done(done[8]),
-      .errors(errors[8])
+      .done(done[4]),
+      .errors(errors[4])
   );
 
   // ===========================================================================
@@ -117,8 +75,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_fifo_8x4 (
       .clk(clk),
-      .done(done[9]),
-      .errors(errors[9])
+      .done(done[5]),
+      .errors(errors[5])
   );
   fifo_bench #(
       .WIDTH (13),
@@ -126,8 +84,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_fifo_13x5 (
       .clk(clk),
-      .done(done[10]),
-      .errors(errors[10])
+      .done(done[6]),
+      .errors(errors[6])
   );
   fifo_bench #(
       .WIDTH (1),
@@ -135,8 +93,8 @@ module common_tb;
       .CYCLES(Cycles)
   ) u_fifo_1x1 (
       .clk(clk),
-      .done(done[11]),
-      .errors(errors[11])
+      .done(done[7]),
+      .errors(errors[7])
   );
 
   // ===========================================================================
