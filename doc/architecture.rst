@@ -467,8 +467,8 @@ with the macros the wrapper picks for them.
      - Macros
      - Contents
    * - visited marks
-     - 4,896 x 9
-     - 5 of 1,024 x 16
+     - 4 banks of 1,224 x 8
+     - 12 of 512 x 8
      - generation tag per vertex, scrubbed between decodes
    * - visit list
      - 4,896 x 46
@@ -478,6 +478,12 @@ with the macros the wrapper picks for them.
      - 612 x 8
      - 3 of 256 x 8
      - parity pushed up to a parent, eight visit indices per word
+
+The visited marks are interleaved over four banks by the two low bits of
+the vertex index, and the scrub writes one word of every bank per cycle. Its
+first lap after reset takes 1,224 cycles at ``MAX_DISTANCE`` 17 and ends
+before the support table sweep, so the first decode waits for no sweep but
+that one. The 8-bit tag lets a lap finish within 127 decodes.
 
 5 Peeling
 ---------

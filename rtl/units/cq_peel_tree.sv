@@ -69,8 +69,12 @@ module cq_peel_tree
 
   // Visited marks are valid when their tag equals the decode generation. The
   // scrub rewrites every mark between decodes within LapLimit decodes.
-  localparam int GenWidth = 9;
+  localparam int GenWidth = 8;
   localparam int LapLimit = 2 ** (GenWidth - 1) - 1;
+  localparam int MarkBanks = 4;
+  localparam int MarkBankWidth = $clog2(MarkBanks);
+  localparam int MarkWords = (VERTEX_MAX + MarkBanks - 1) / MarkBanks;
+  localparam int MarkWordWidth = $clog2(MarkWords);
   localparam int Slots = PEEL_TREES;
   localparam int ExpandDepth = 4;
   localparam int ExpandCountWidth = $clog2(ExpandDepth + 1);
@@ -83,13 +87,15 @@ module cq_peel_tree
   localparam int TokenStages = 4;
 
   typedef logic [GenWidth-1:0] gen_t;
+  typedef logic [MarkBankWidth-1:0] mark_bank_t;
+  typedef logic [MarkWordWidth-1:0] mark_word_t;
   typedef logic [VERTEX_W-1:0] index_t;
   typedef logic [SIZE_W-1:0] count_t;
   typedef logic [PEEL_SLOT_W-1:0] slot_t;
   typedef logic [LOCAL_EDGES-1:0] edge_mask_t;
   typedef logic [LookupIndexWidth-1:0] lookup_index_t;
 
-  localparam index_t LastVertex = index_t'(VERTEX_MAX - 1);
+  localparam mark_word_t LastMarkWord = mark_word_t'(MarkWords - 1);
 
   typedef struct packed {
     slot_t                              slot;
@@ -145,18 +151,25 @@ module cq_peel_tree
     endcase
   endfunction
 
+  function automatic mark_word_t mark_word(input index_t index);
+    return mark_word_t'(index >> MarkBankWidth);
+  endfunction
+
   // ===========================================================================
   // Generation and scrub
   // ===========================================================================
 
-  gen_t   gen;
-  gen_t   lap_gen;
-  gen_t   next_age;
-  logic   swept;
-  index_t scrub_addr;
-  logic   scrub_write;
+  gen_t       gen;
+  gen_t       lap_gen;
+  gen_t       next_age;
+  logic       swept;
+  mark_word_t scrub_word;
+  logic       scrub_write;
 
-  // Nothing reads the marks between decodes, so the scrub writes blindly
+  // Nothing reads the marks between decodes, so the scrub writes blindly. It
+  // writes one word of every bank per cycle, so that its first lap after
+  // reset ends before the support table sweep and the first decode does not
+  // wait for it.
   assign scrub_write = scrub_enable;
   assign next_age    = gen + 1'b1 - lap_gen;
   assign lap_ok      = swept && (next_age <= gen_t'(LapLimit));
@@ -166,18 +179,18 @@ module cq_peel_tree
       gen        <= '0;
       lap_gen    <= '0;
       swept      <= 1'b0;
-      scrub_addr <= '0;
+      scrub_word <= '0;
     end else begin
       if (decode_begin) begin
         gen <= gen + 1'b1;
       end
       if (scrub_write) begin
-        if (scrub_addr == LastVertex) begin
-          scrub_addr <= '0;
+        if (scrub_word == LastMarkWord) begin
+          scrub_word <= '0;
           lap_gen    <= gen;
           swept      <= 1'b1;
         end else begin
-          scrub_addr <= scrub_addr + 1'b1;
+          scrub_word <= scrub_word + 1'b1;
         end
       end
     end
@@ -187,31 +200,40 @@ module cq_peel_tree
   // Memories
   // ===========================================================================
 
-  logic      visited_read_q;
-  index_t    visited_read_addr_q;
-  gen_t      visited_data;
-  logic      visited_write_q;
-  index_t    visited_write_addr_q;
-  gen_t      visited_write_data_q;
+  logic       [MarkBanks-1:0] visited_read_q;
+  mark_word_t                 visited_read_word_q;
+  mark_bank_t                 visited_read_bank_q;
+  mark_bank_t                 visited_bank_q       [SRAM_LATENCY];
+  gen_t                       visited_data         [   MarkBanks];
+  logic       [MarkBanks-1:0] visited_match;
+  logic                       visited_hit;
+  logic       [MarkBanks-1:0] visited_write_q;
+  mark_word_t                 visited_write_word_q;
+  gen_t                       visited_write_data_q;
 
-  logic      visit_read_q;
-  index_t    visit_read_addr_q;
-  logic      visit_write_q;
-  index_t    visit_write_addr_q;
-  cq_visit_t visit_write_data_q;
+  logic                       visit_read_q;
+  index_t                     visit_read_addr_q;
+  logic                       visit_write_q;
+  index_t                     visit_write_addr_q;
+  cq_visit_t                  visit_write_data_q;
 
-  cq_sram_2p #(
-      .WORDS(VERTEX_MAX),
-      .WIDTH(GenWidth)
-  ) u_visited (
-      .clk          (clk),
-      .read_enable  (visited_read_q),
-      .read_address (visited_read_addr_q),
-      .read_data    (visited_data),
-      .write_enable (visited_write_q),
-      .write_address(visited_write_addr_q),
-      .write_data   (visited_write_data_q)
-  );
+  // Marks interleaved by the low bits of the vertex index
+  for (genvar bank = 0; bank < MarkBanks; bank++) begin : g_visited
+    cq_sram_2p #(
+        .WORDS(MarkWords),
+        .WIDTH(GenWidth)
+    ) u_visited (
+        .clk          (clk),
+        .read_enable  (visited_read_q[bank]),
+        .read_address (visited_read_word_q),
+        .read_data    (visited_data[bank]),
+        .write_enable (visited_write_q[bank]),
+        .write_address(visited_write_word_q),
+        .write_data   (visited_write_data_q)
+    );
+
+    assign visited_match[bank] = (visited_data[bank] == gen);
+  end
 
   cq_sram_2p #(
       .WORDS(VERTEX_MAX),
@@ -226,7 +248,15 @@ module cq_peel_tree
       .write_data   (visit_write_data_q)
   );
 
-  assign check_visited = (visited_data == gen);
+  always_ff @(posedge clk) begin
+    visited_bank_q[0] <= visited_read_bank_q;
+    for (int stage = 1; stage < SRAM_LATENCY; stage++) begin
+      visited_bank_q[stage] <= visited_bank_q[stage-1];
+    end
+  end
+
+  assign visited_hit   = visited_match[visited_bank_q[SRAM_LATENCY-1]];
+  assign check_visited = visited_hit;
 
   // ===========================================================================
   // Slots
@@ -576,7 +606,7 @@ module cq_peel_tree
   end
 
   always_ff @(posedge clk) begin
-    visited3_q <= (visited_data == gen);
+    visited3_q <= visited_hit;
   end
 
   // ===========================================================================
@@ -708,31 +738,40 @@ module cq_peel_tree
   // Memory ports
   // ===========================================================================
 
+  index_t                 visited_read_index;
+  index_t                 visited_write_index;
+  logic   [MarkBanks-1:0] visited_read_banks;
+  logic   [MarkBanks-1:0] visited_write_banks;
+
+  assign visited_read_index  = check_valid ? check_addr : token_next.neighbor.addr;
+  assign visited_write_index = start_valid ? start_root.addr : token_due.neighbor.addr;
+  assign visited_read_banks  = MarkBanks'(1) << visited_read_index[MarkBankWidth-1:0];
+  assign visited_write_banks = MarkBanks'(1) << visited_write_index[MarkBankWidth-1:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      visited_read_q  <= 1'b0;
-      visited_write_q <= 1'b0;
+      visited_read_q  <= '0;
+      visited_write_q <= '0;
       visit_read_q    <= 1'b0;
       visit_write_q   <= 1'b0;
     end else begin
-      visited_read_q  <= check_valid || token_issue;
-      visited_write_q <= scrub_write || start_valid || append;
-      visit_read_q    <= expand_issue || reverse_read;
-      visit_write_q   <= append_push_valid || complete_write;
+      visited_read_q <= (check_valid || token_issue) ? visited_read_banks : '0;
+      visited_write_q <= scrub_write ? '1 : (start_valid || append) ? visited_write_banks : '0;
+      visit_read_q <= expand_issue || reverse_read;
+      visit_write_q <= append_push_valid || complete_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    visited_read_addr_q <= check_valid ? check_addr : token_next.neighbor.addr;
+    visited_read_word_q <= mark_word(visited_read_index);
+    visited_read_bank_q <= visited_read_index[MarkBankWidth-1:0];
     visit_read_addr_q <= reverse_read ? reverse_index : expand_addr;
 
     visited_write_data_q <= gen;
-    if (start_valid) begin
-      visited_write_addr_q <= start_root.addr;
-    end else if (append) begin
-      visited_write_addr_q <= token_due.neighbor.addr;
+    if (start_valid || append) begin
+      visited_write_word_q <= mark_word(visited_write_index);
     end else begin
-      visited_write_addr_q <= scrub_addr;
+      visited_write_word_q <= scrub_word;
     end
 
     if (append_push_valid) begin
@@ -759,6 +798,6 @@ module cq_peel_tree
   assign busy = (|building) || (expand_stages_q != '0) || expand_pop_valid
       || (pending_count != '0) || request_valid_q || (tokens_in_flight != '0)
       || append_pop_valid || wait_pop_valid || complete_pop_valid || visit_write_q;
-  assign scrub_idle = !visited_write_q;
+  assign scrub_idle = (visited_write_q == '0);
 
 endmodule
