@@ -472,7 +472,7 @@ plusarg ``+sustain`` for every odd distance from 3 to 17 and every window
 from 1 to ``d``, with random weight classes and with every class 0. Each
 point decodes 200 windows up to ``d = 9``, 100 at 11 and 13 and 50 at 15
 and 17, alternating the graphs. The first decode after reset is left out,
-because it takes about 4,300 cycles whatever its size.
+because it waits for the support table sweep.
 
 The figures that set the table are given below in cycles, for random
 weight classes. No window below ``d`` meets the limits at any distance, and

@@ -227,6 +227,11 @@ model's engine for its frame toggles, carries and number of growth steps.
 
    * - Test
      - Covers
+   * - ``engine_first_decode_d17``
+     - The first decode after reset, a window at d = 17, w = 17 with three
+       defects offered when ``init_done`` rises. It must be done within
+       1,230 cycles of reset (the support table sweep) plus the cycles of
+       the same window decoded again.
    * - ``engine_random_d3``, ``_d5``, ``_d9``, ``_d17``
      - Random windows at each distance.
    * - ``engine_dead``

@@ -29,6 +29,9 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
 
 BENCH   := engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp
 
+# Sub-modules found through -y are not in SOURCES but must still rebuild
+FOUND   := $(wildcard $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/common/*.sv)
+
 FLAGS := --cc --exe --build -j 2 --assert \
          --x-initial unique --x-assign unique \
          -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
@@ -67,7 +70,7 @@ sustain:
 
 build: $(BUILD)/Vengine_wrap
 
-$(BUILD)/Vengine_wrap: $(SOURCES) $(BENCH) $(MODEL)/cq_model.h
+$(BUILD)/Vengine_wrap: $(SOURCES) $(FOUND) $(BENCH) $(MODEL)/cq_model.h
 	@mkdir -p $(BUILD)
 	$(VERILATOR) $(FLAGS) $(SOURCES) $(BENCH) -o Vengine_wrap
 

@@ -80,13 +80,15 @@ class Bench {
   ~Bench() { dut_->final(); }
 
   std::mt19937_64 rng{5};
-  uint64_t        cycle = 0;
+  uint64_t        cycle         = 0;
+  uint64_t        reset_release = 0;
 
   bool reset() {
     quiet_inputs();
     dut_->rst_n = 0;
     for (int i = 0; i < 8; i++) tick();
-    dut_->rst_n = 1;
+    dut_->rst_n   = 1;
+    reset_release = cycle;
     for (uint64_t wait = 0; wait < 400000; wait++) {
       settle();
       if (dut_->init_done) return true;
@@ -735,8 +737,8 @@ int sweep_windows(int distance) { return distance <= 9 ? 200 : distance <= 13 ? 
 int sustain_sweep(Bench& bench, const std::set<int>& distances, int count) {
   Tally tally;
   std::map<int, int> smallest;
-  // The first decode after reset runs several thousand cycles longer than
-  // any later one, so it is measured on its own and left out of the points.
+  // The first decode after reset waits for the support table sweep, so it is
+  // measured on its own and left out of the points.
   {
     int distance = *distances.begin();
     std::mt19937_64 local(7);
@@ -834,6 +836,42 @@ int main(int argc, char** argv) {
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
     std::printf("  %llu cycles in %.0f s\n", static_cast<unsigned long long>(bench.cycle), seconds);
     return status;
+  }
+
+  // ---------------------------------------------------------------------------
+  // First decode after reset
+  // ---------------------------------------------------------------------------
+  // The support table sweep is the longest reset sweep, and cq_grow is ready
+  // 1,230 cycles after reset. A window with a few defects at d = 17, w = 17,
+  // offered when init_done rises, must therefore be done within 1,230 cycles
+  // of reset plus the cycles of the same window decoded again. The bench
+  // random stream is put back afterwards so that the later tests see the
+  // same stimulus as without this case.
+  {
+    constexpr uint64_t SWEEP_CYCLES = 1230;
+    Tally tally;
+    Decode decode = directed("first decode", 0, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
+    Vertex low    = central_vertex(decode.bank, 0, 17, 5, 0);
+    Vertex edge   = boundary_vertex(decode.bank, 0, 17, 8, 3);
+    decode.defects = {low, Vertex{low.layer + 1, low.row, low.k}, edge};
+    decode.limit   = 20000;
+
+    std::mt19937_64 saved = bench.rng;
+    uint64_t offered = bench.cycle - bench.reset_release;
+    Observed first, again;
+    check(bench, decode, tally, &first);
+    check(bench, decode, tally, &again);
+    bench.rng = saved;
+
+    uint64_t done  = offered + first.cycles;
+    uint64_t bound = SWEEP_CYCLES + again.cycles;
+    std::printf("  first decode after reset, %zu defects: offered %llu cycles after reset, %llu cycles, done %llu "
+                "after reset against %llu (again %llu cycles)\n",
+                decode.defects.size(), static_cast<unsigned long long>(offered),
+                static_cast<unsigned long long>(first.cycles), static_cast<unsigned long long>(done),
+                static_cast<unsigned long long>(bound), static_cast<unsigned long long>(again.cycles));
+    if (first.finished && again.finished && done > bound) tally.failures++;
+    verdict("engine_first_decode_d17", tally);
   }
 
   std::mt19937_64 rng(21);
