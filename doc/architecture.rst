@@ -483,7 +483,8 @@ The visited marks are interleaved over four banks by the two low bits of
 the vertex index, and the scrub writes one word of every bank per cycle. Its
 first lap after reset takes 1,224 cycles at ``MAX_DISTANCE`` 17 and ends
 before the support table sweep, so the first decode waits for no sweep but
-that one. The 8-bit tag lets a lap finish within 127 decodes.
+that one. A tag of 8 bits fits the 512 x 8 macros and leaves 127 decodes
+for each lap.
 
 5 Peeling
 ---------
