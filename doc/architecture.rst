@@ -494,8 +494,8 @@ with the macros the wrapper picks for them.
      - Macros
      - Contents
    * - visited marks
-     - 4,896 x 9
-     - 5 of 1,024 x 16
+     - 4 banks of 1,224 x 8
+     - 12 of 512 x 8
      - generation tag per vertex, scrubbed between decodes
    * - visit list
      - 4,896 x 46
@@ -505,6 +505,13 @@ with the macros the wrapper picks for them.
      - 612 x 8
      - 3 of 256 x 8
      - parity pushed up to a parent, eight visit indices per word
+
+The visited marks are interleaved over four banks by the two low bits of
+the vertex index, and the scrub writes one word of every bank per cycle. Its
+first lap after reset takes 1,224 cycles at ``MAX_DISTANCE`` 17 and ends
+before the support table sweep, so the first decode waits for no sweep but
+that one. A tag of 8 bits fits the 512 x 8 macros and leaves 127 decodes
+for each lap.
 
 5 Peeling
 ---------
