@@ -426,7 +426,9 @@ package cq_pkg;
   localparam int SRAM_LATENCY        = 2;
   localparam int GRAPH_LATENCY       = 2;
   localparam int EDGE_LOOKUP_LATENCY = 3;
-  localparam int EDGE_LOOKUP_DEPTH   = 8;
   localparam int VALIDATE_CYCLES     = 4;
+
+  // One lookup credit per cycle of latency sustains one lookup per cycle
+  localparam int EDGE_LOOKUP_DEPTH   = EDGE_LOOKUP_LATENCY;
 
 endpackage

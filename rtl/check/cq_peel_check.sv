@@ -80,10 +80,11 @@ module cq_peel_check
     input logic [PEEL_SLOT_W-1:0] retire_slot,
     input logic                   built_valid,
     input logic [PEEL_SLOT_W-1:0] built_slot,
+    input logic [     SIZE_W-1:0] built_size,
+    input logic [     SIZE_W-1:0] start_size,
     input logic                   append_valid,
     input logic [PEEL_SLOT_W-1:0] append_slot,
     input logic [ PEEL_TREES-1:0] building,
-    input logic [ PEEL_TREES-1:0] tail_full,
     input logic                   queue_push_ready,
     input logic                   defect_push_ready,
     input logic                   start_claimed,
@@ -229,12 +230,25 @@ module cq_peel_check
   // ===========================================================================
 
   logic [VERTEX_MAX-1:0] started;
+  logic [    SIZE_W-1:0] tree_size    [PEEL_TREES];
+  logic [    SIZE_W-1:0] tree_vertices[PEEL_TREES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || decode_begin) begin
       started <= '0;
     end else if (start_valid) begin
       started[start_cluster] <= 1'b1;
+    end
+  end
+
+  // Root table size and vertex count of every tree, kept here because the
+  // tree ends on its own search
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      tree_size[start_slot]     <= start_size;
+      tree_vertices[start_slot] <= SIZE_W'(1);
+    end else if (append_valid) begin
+      tree_vertices[append_slot] <= tree_vertices[append_slot] + 1'b1;
     end
   end
 
@@ -255,8 +269,14 @@ module cq_peel_check
   else $error("finished tree in a slot that was not building");
 
   append_within_size :
-  assert property (append_valid |-> building[append_slot] && !tail_full[append_slot])
+  assert property (append_valid |-> building[append_slot]
+      && tree_vertices[append_slot] < tree_size[append_slot])
   else $error("tree grew past the size of its cluster");
+
+  tree_size_matches :
+  assert property (built_valid |-> built_size == tree_size[built_slot]
+      && built_size == tree_vertices[built_slot])
+  else $error("finished tree does not hold the root table size of its cluster");
 
   reverse_no_overflow :
   assert property (built_valid |-> queue_push_ready)
@@ -387,10 +407,11 @@ bind cq_peel cq_peel_check u_peel_check (
     .retire_slot        (retire_slot),
     .built_valid        (built_valid),
     .built_slot         (built_slot),
+    .built_size         (built_size),
+    .start_size         (head.root.size),
     .append_valid       (u_tree.append),
     .append_slot        (u_tree.append_slot),
     .building           (u_tree.building),
-    .tail_full          (u_tree.tail_full),
     .queue_push_ready   (u_reverse.queue_push_ready),
     .defect_push_ready  (defect_push_ready),
     .start_claimed      (head_claimed),

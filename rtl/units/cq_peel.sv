@@ -654,7 +654,7 @@ module cq_peel
       .start_root        (start_root),
       .start_anchor      (head.root.boundary),
       .start_anchor_index(head.root.anchor.edge_index),
-      .start_size        (head.root.size),
+      .start_size        (VERTEX_W'(head.root.size)),
       .built_valid       (built_valid),
       .built_slot        (built_slot),
       .built_base        (built_base),

@@ -26,7 +26,7 @@ module cq_peel_tree
     input  cq_vertex_t                       start_root,
     input  logic                             start_anchor,
     input  cq_local_edge_e                   start_anchor_index,
-    input  logic           [     SIZE_W-1:0] start_size,
+    input  logic           [   VERTEX_W-1:0] start_size,
 
     // finished trees, in the order their last vertex was written
     output logic                   built_valid,
@@ -76,18 +76,22 @@ module cq_peel_tree
   localparam int ExpandCountWidth = $clog2(ExpandDepth + 1);
   localparam int ExpandStages = 6;
   localparam int LookupDepth = EDGE_LOOKUP_DEPTH;
-  localparam int LookupIndexWidth = $clog2(LookupDepth);
   localparam int LookupCountWidth = $clog2(LookupDepth + 1);
+  localparam int PendingDepth = LookupDepth + 2;
+  localparam int PendingIndexWidth = $clog2(PendingDepth);
+  localparam int PendingCountWidth = $clog2(PendingDepth + 1);
   localparam int AppendDepth = 8;
   localparam int AppendCountWidth = $clog2(AppendDepth + 1);
   localparam int TokenStages = 4;
+  localparam int OpenWidth = $clog2(ExpandDepth + PendingDepth + TokenStages + 1);
 
   typedef logic [GenWidth-1:0] gen_t;
   typedef logic [VERTEX_W-1:0] index_t;
   typedef logic [SIZE_W-1:0] count_t;
   typedef logic [PEEL_SLOT_W-1:0] slot_t;
   typedef logic [LOCAL_EDGES-1:0] edge_mask_t;
-  typedef logic [LookupIndexWidth-1:0] lookup_index_t;
+  typedef logic [PendingIndexWidth-1:0] pending_index_t;
+  typedef logic [OpenWidth-1:0] open_t;
 
   localparam index_t LastVertex = index_t'(VERTEX_MAX - 1);
 
@@ -108,6 +112,7 @@ module cq_peel_tree
 
   typedef struct packed {
     logic           valid;
+    logic           last;
     slot_t          slot;
     index_t         parent;
     cq_local_edge_e index;
@@ -233,14 +238,13 @@ module cq_peel_tree
   // ===========================================================================
 
   logic      [Slots-1:0] building;
-  index_t                slot_base      [Slots];
-  count_t                slot_size      [Slots];
-  count_t                slot_head      [Slots];
-  count_t                slot_tail      [Slots];
-  count_t                slot_written   [Slots];
+  index_t                slot_base        [Slots];
+  count_t                slot_head        [Slots];
+  count_t                slot_tail        [Slots];
+  count_t                slot_written     [Slots];
+  open_t                 slot_open        [Slots];
   index_t                alloc;
 
-  logic      [Slots-1:0] tail_full;
   logic      [Slots-1:0] eligible;
   logic      [Slots-1:0] finished;
   logic                  expand_issue;
@@ -251,12 +255,21 @@ module cq_peel_tree
   logic                  complete_write;
   append_t               wait_head;
   complete_t             complete_head;
+  logic                  close_skip;
+  slot_t                 close_skip_slot;
+  logic                  close_empty;
+  slot_t                 close_empty_slot;
+  logic                  close_token;
+  slot_t                 close_token_slot;
 
+  // A tree is complete once its search has ended. Every vertex has been
+  // expanded, none waits on a lookup or a token, and every append has been
+  // written back with its defect bit.
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      tail_full[slot] = (slot_tail[slot] == slot_size[slot]);
-      eligible[slot]  = building[slot] && (slot_head[slot] < slot_tail[slot]) && !tail_full[slot];
-      finished[slot]  = building[slot] && (slot_written[slot] == slot_size[slot]);
+      eligible[slot] = building[slot] && (slot_head[slot] != slot_tail[slot]);
+      finished[slot] = building[slot] && (slot_head[slot] == slot_tail[slot])
+          && (slot_open[slot] == '0) && (slot_written[slot] == slot_tail[slot]);
     end
   end
 
@@ -278,8 +291,9 @@ module cq_peel_tree
 
   assign built_valid = built_found;
   assign built_base  = slot_base[built_slot];
-  assign built_size  = slot_size[built_slot];
+  assign built_size  = slot_tail[built_slot];
 
+  // The cluster size only reserves the visit range of the tree
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       building <= '0;
@@ -289,7 +303,7 @@ module cq_peel_tree
       if (built_found) building[built_slot] <= 1'b0;
       if (start_valid) begin
         building[start_slot] <= 1'b1;
-        alloc                <= alloc + index_t'(start_size);
+        alloc                <= alloc + start_size;
       end
     end
   end
@@ -298,7 +312,6 @@ module cq_peel_tree
     for (int slot = 0; slot < Slots; slot++) begin
       if (start_valid && (start_slot == slot_t'(slot))) begin
         slot_base[slot]    <= alloc;
-        slot_size[slot]    <= start_size;
         slot_head[slot]    <= '0;
         slot_tail[slot]    <= count_t'(1);
         slot_written[slot] <= '0;
@@ -312,6 +325,21 @@ module cq_peel_tree
         if (complete_write && (complete_head.entry.slot == slot_t'(slot))) begin
           slot_written[slot] <= slot_written[slot] + 1'b1;
         end
+      end
+    end
+  end
+
+  // Open vertices, from expansion until every edge of the vertex is resolved
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < Slots; slot++) slot_open[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_open[slot] <= slot_open[slot]
+            + OpenWidth'(expand_issue && (expand_slot == slot_t'(slot)))
+            - OpenWidth'(close_skip && (close_skip_slot == slot_t'(slot)))
+            - OpenWidth'(close_empty && (close_empty_slot == slot_t'(slot)))
+            - OpenWidth'(close_token && (close_token_slot == slot_t'(slot)));
       end
     end
   end
@@ -433,39 +461,58 @@ module cq_peel_tree
   // Lookups
   // ===========================================================================
 
-  pending_t                                         pending_q         [LookupDepth];
-  edge_mask_t                                       pending_full_q    [LookupDepth];
-  lookup_index_t                                    pending_alloc;
-  lookup_index_t                                    pending_answer;
-  lookup_index_t                                    pending_pop;
-  logic          [LookupCountWidth-1:0]             pending_count;
-  logic          [LookupCountWidth-1:0]             answered_count;
-  logic                                             lookup_load;
-  logic                                             lookup_drop;
-  logic                                             request_valid_q;
-  edge_mask_t                                       request_present_q;
-  logic          [     LOCAL_EDGES-1:0][EDGE_W-1:0] request_addr_q;
-  logic                                             pending_pop_fire;
+  pending_t                                           pending_q          [PendingDepth];
+  edge_mask_t                                         pending_full_q     [PendingDepth];
+  pending_index_t                                     pending_alloc;
+  pending_index_t                                     pending_answer;
+  pending_index_t                                     pending_pop;
+  logic           [PendingCountWidth-1:0]             pending_count;
+  logic           [PendingCountWidth-1:0]             answered_count;
+  logic           [ LookupCountWidth-1:0]             lookup_outstanding;
+  logic                                               lookup_credit;
+  logic                                               lookup_accept;
+  logic                                               lookup_load;
+  logic                                               lookup_drop;
+  logic                                               request_valid_q;
+  edge_mask_t                                         request_present_q;
+  logic           [      LOCAL_EDGES-1:0][EDGE_W-1:0] request_addr_q;
+  logic                                               pending_pop_fire;
 
-  // A vertex whose tree is already complete, or that has no edge left to
-  // follow, needs no lookup.
-  assign lookup_drop = expand_pop_valid
-      && (!building[expand_pop_data.slot] || (expand_pop_data.mask == '0));
+  function automatic pending_index_t pending_next(pending_index_t index);
+    return (index == pending_index_t'(PendingDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
 
-  // Every entry from its request to its last token holds a place, so the
-  // outstanding lookups never exceed EDGE_LOOKUP_DEPTH.
+  // A vertex with no edge left to follow needs no lookup
+  assign lookup_drop = expand_pop_valid && (expand_pop_data.mask == '0);
+  assign close_skip = lookup_drop;
+  assign close_skip_slot = expand_pop_data.slot;
+
+  // The request waits in its register until a credit is free. A credit
+  // returned by a response is reused in the same cycle, which keeps one
+  // lookup per cycle at the fixed latency. The valid therefore depends on
+  // rsp_valid, a flop in the support table.
+  assign lookup_credit = (lookup_outstanding != LookupCountWidth'(LookupDepth)) || lookup_rsp_valid;
+  assign lookup_accept = lookup_valid && lookup_ready;
+
+  // Pending entries cover the request register, the lookups outstanding and
+  // one answered entry handing out its tokens
   assign lookup_load = expand_pop_valid && !lookup_drop
-      && (!request_valid_q || lookup_ready)
-      && (pending_count != LookupCountWidth'(LookupDepth));
+      && (!request_valid_q || lookup_accept)
+      && (pending_count != PendingCountWidth'(PendingDepth));
   assign expand_pop_ready = lookup_drop || lookup_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      request_valid_q <= 1'b0;
-    end else if (lookup_load) begin
-      request_valid_q <= 1'b1;
-    end else if (lookup_ready) begin
-      request_valid_q <= 1'b0;
+      request_valid_q    <= 1'b0;
+      lookup_outstanding <= '0;
+    end else begin
+      if (lookup_load) begin
+        request_valid_q <= 1'b1;
+      end else if (lookup_accept) begin
+        request_valid_q <= 1'b0;
+      end
+      lookup_outstanding <= lookup_outstanding + LookupCountWidth'(lookup_accept)
+          - LookupCountWidth'(lookup_rsp_valid);
     end
   end
 
@@ -476,7 +523,7 @@ module cq_peel_tree
     end
   end
 
-  assign lookup_valid   = request_valid_q;
+  assign lookup_valid   = request_valid_q && lookup_credit;
   assign lookup_present = request_present_q;
   assign lookup_addr    = request_addr_q;
 
@@ -488,13 +535,13 @@ module cq_peel_tree
       pending_count  <= '0;
       answered_count <= '0;
     end else begin
-      if (lookup_load) pending_alloc <= pending_alloc + 1'b1;
-      if (lookup_rsp_valid) pending_answer <= pending_answer + 1'b1;
-      if (pending_pop_fire) pending_pop <= pending_pop + 1'b1;
-      pending_count <= pending_count + LookupCountWidth'(lookup_load)
-          - LookupCountWidth'(pending_pop_fire);
-      answered_count <= answered_count + LookupCountWidth'(lookup_rsp_valid)
-          - LookupCountWidth'(pending_pop_fire);
+      if (lookup_load) pending_alloc <= pending_next(pending_alloc);
+      if (lookup_rsp_valid) pending_answer <= pending_next(pending_answer);
+      if (pending_pop_fire) pending_pop <= pending_next(pending_pop);
+      pending_count <= pending_count + PendingCountWidth'(lookup_load)
+          - PendingCountWidth'(pending_pop_fire);
+      answered_count <= answered_count + PendingCountWidth'(lookup_rsp_valid)
+          - PendingCountWidth'(pending_pop_fire);
     end
   end
 
@@ -529,8 +576,7 @@ module cq_peel_tree
 
   assign token_source = pending_q[pending_pop];
   assign token_ready = (answered_count != '0);
-  assign remaining = building[token_source.slot]
-      ? (token_source.mask & pending_full_q[pending_pop] & ~emitted) : '0;
+  assign remaining = token_source.mask & pending_full_q[pending_pop] & ~emitted;
   assign pick = remaining & (~remaining + 1'b1);
   assign token_last = ((remaining & ~pick) == '0);
 
@@ -547,10 +593,13 @@ module cq_peel_tree
       && ((AppendCountWidth + 1)'(append_count) + (AppendCountWidth + 1)'(tokens_in_flight)
           < (AppendCountWidth + 1)'(AppendDepth));
   assign pending_pop_fire = token_ready && ((remaining == '0) || (token_issue && token_last));
+  assign close_empty = token_ready && (remaining == '0);
+  assign close_empty_slot = token_source.slot;
 
   always_comb begin
     token_next        = '0;
     token_next.valid  = token_issue;
+    token_next.last   = token_last;
     token_next.slot   = token_source.slot;
     token_next.parent = token_source.index;
     for (int index = 0; index < LOCAL_EDGES; index++) begin
@@ -597,6 +646,8 @@ module cq_peel_tree
   logic    [AppendCountWidth-1:0] complete_count;
 
   assign token_due = token_q[TokenStages-1];
+  assign close_token = token_due.valid && token_due.last;
+  assign close_token_slot = token_due.slot;
 
   always_comb begin
     seen = visited3_q;
