@@ -77,7 +77,7 @@ module cq_peel_tree
   localparam int ExpandStages = 6;
   localparam int LookupDepth = EDGE_LOOKUP_DEPTH;
   localparam int LookupCountWidth = $clog2(LookupDepth + 1);
-  localparam int PendingDepth = LookupDepth + 2;
+  localparam int PendingDepth = LookupDepth + 3;
   localparam int PendingIndexWidth = $clog2(PendingDepth);
   localparam int PendingCountWidth = $clog2(PendingDepth + 1);
   localparam int AppendDepth = 8;
@@ -495,7 +495,8 @@ module cq_peel_tree
   assign lookup_accept = lookup_valid && lookup_ready;
 
   // Pending entries cover the request register, the lookups outstanding and
-  // one answered entry handing out its tokens
+  // one answered entry. One more is needed because a popped entry frees its
+  // place a cycle later.
   assign lookup_load = expand_pop_valid && !lookup_drop
       && (!request_valid_q || lookup_accept)
       && (pending_count != PendingCountWidth'(PendingDepth));
