@@ -259,7 +259,8 @@ tree is built breadth first from the root. Vertices are taken from the
 visit queue in order, and the edges of each are examined in local edge
 order. An edge that is full, is not a boundary edge and leads to a vertex not
 yet visited adds that vertex to the visit list with this edge as its tree
-edge.
+edge. The tree is complete when the visit queue is empty, which happens
+once every vertex of the cluster has been visited.
 
 4.3 Peeling the tree
 ~~~~~~~~~~~~~~~~~~~~

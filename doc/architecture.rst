@@ -308,7 +308,11 @@ decode being peeled and before the next decode starts. ``cq_grow`` holds
 Responses cannot be stalled. ``cq_grow`` answers every lookup exactly
 ``EDGE_LOOKUP_LATENCY`` (3) cycles after acceptance and takes one vertex
 per cycle. ``cq_peel`` must not rely on the fixed latency. It keeps at most
-``EDGE_LOOKUP_DEPTH`` (8) requests outstanding and accepts every response.
+``EDGE_LOOKUP_DEPTH`` requests outstanding and accepts every response.
+``EDGE_LOOKUP_DEPTH`` equals ``EDGE_LOOKUP_LATENCY``, the smallest number
+that keeps one lookup per cycle. A response frees its credit for a request
+in the same cycle, so ``req_valid`` depends combinationally on ``rsp_valid``.
+At a longer latency the credits stall the requests.
 
 3.7 Growth lanes
 ~~~~~~~~~~~~~~~~
@@ -488,8 +492,12 @@ order their building ended. Each tree holds a slot from its start until its
 last correction is queued. The visit list is divided among the trees of a
 decode by cluster size, which the root table reports, so every tree owns a
 contiguous range of visit indices. Trees of different clusters never share
-a vertex, so they share the visited marks. A tree is complete as soon as it
-holds as many vertices as its cluster, without expanding its last leaves.
+a vertex, so they share the visited marks. A tree is complete when its
+breadth-first search has ended. Every vertex in its visit list has been
+expanded, no lookup or token of its vertices is still in flight, and every
+defect-bit find has been written back. The cluster size does not end a
+tree. It reserves the visit range only, and the checker compares it with
+the vertex count of the finished tree.
 
 A defect starts a tree when its cluster is peeled, has no tree in flight
 and was not visited. Defects are checked one per cycle in stream order. A
