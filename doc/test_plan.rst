@@ -56,7 +56,9 @@ except those for the shared blocks and the support table.
 
 Every run uses a fixed seed and starts from random initial state
 (``+verilator+rand+reset+2`` on a build with ``--x-initial unique
---x-assign unique``), with assertions on. The bound checkers in
+--x-assign unique``), with assertions on. Random reset gives every word of
+one unpacked array the same value, so the root table testbench fills each
+word of its RAMs with a value of its own before reset. The bound checkers in
 ``rtl/check`` are part of every build. A failing test stays in the
 regression and is reported. In every top-level test the harness checks the
 APB wait state and the port levels after a reset edge given in the
@@ -257,6 +259,15 @@ The root table tests are listed below.
 
    * - Test
      - Covers
+   * - ``uf_empty_after_reset``
+     - Finds on every word of the table in the first decode after reset,
+       which must all miss. It runs before any other decode, on the random
+       RAM contents.
+   * - ``uf_reset_mid_decode``
+     - 300 decodes, each the first after reset, cut by another reset at a
+       random cycle. The next decode has the same generation tag and
+       defects on a random half of the same vertices, and its finds on all
+       of them must see nothing of the cut decode.
    * - ``uf_find_latency``
      - A lone find on a root and on a vertex one link below it, with the
        latency of each printed.

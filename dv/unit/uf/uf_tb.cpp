@@ -275,6 +275,8 @@ class Bench {
   std::mt19937_64 rng{1};
   uint64_t        cycle = 0;
   uint64_t        sweep_cycles = 0;
+  uint64_t        stop_cycle   = 0;
+  bool            stopped      = false;
   int             errors = 0;
   int             shown  = 0;
 
@@ -505,6 +507,14 @@ class Bench {
     };
 
     while (lane_next < lane.size() || peel_next < peel.size() || offering() || waiting()) {
+      // A decode cut short by reset leaves its requests and responses behind
+      if (stop_cycle != 0 && cycle >= stop_cycle) {
+        stopped          = true;
+        dut_->lane_valid = 0;
+        dut_->peel_valid = 0;
+        return false;
+      }
+
       // A stalled request stays offered until taken. New requests go only to
       // lanes above every stalled one, so acceptance keeps the list order.
       int held = -1;
@@ -802,6 +812,54 @@ Bench::Plan make_directed(std::mt19937_64& rng, Directed kind, int distance) {
   return plan;
 }
 
+// -----------------------------------------------------------------------------
+// Plans after reset
+// -----------------------------------------------------------------------------
+// Finds on every word of the table, for the first decode after reset
+Bench::Plan make_sweep_check(std::mt19937_64& rng) {
+  std::vector<Vertex> every = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
+  std::shuffle(every.begin(), every.end(), rng);
+  Bench::Plan plan;
+  for (size_t n = 0; n < every.size(); n++) {
+    const Vertex& v = every[n];
+    if (n % 5 == 4) plan.peel_finds.push_back(Request{UF_FIND, v, v, 0});
+    else plan.lane_finds.push_back(Request{UF_FIND, v, v, 0});
+  }
+  return plan;
+}
+
+std::vector<Vertex> touched(const Bench::Plan& plan) {
+  std::map<int, Vertex> seen;
+  auto add = [&seen](const std::vector<Request>& list) {
+    for (const Request& req : list) {
+      seen[req.a.addr] = req.a;
+      if (req.op == UF_UNION) seen[req.b.addr] = req.b;
+    }
+  };
+  for (const auto& phase : plan.phases) add(phase);
+  add(plan.lane_finds);
+  add(plan.peel_finds);
+  std::vector<Vertex> list;
+  for (const auto& entry : seen) list.push_back(entry.second);
+  return list;
+}
+
+// Defects on a random half of the vertices of a cut decode, then finds on
+// all of them. A word left over from the cut decode that points into the
+// defect half is found as a member.
+Bench::Plan make_after_cut(std::mt19937_64& rng, std::vector<Vertex> vertices) {
+  std::shuffle(vertices.begin(), vertices.end(), rng);
+  Bench::Plan plan;
+  plan.phases.resize(1);
+  for (size_t n = 0; n < vertices.size(); n++) {
+    const Vertex& v = vertices[n];
+    if (rng() & 1) plan.phases[0].push_back(Request{UF_DEFECT, v, v, 0});
+    if (n % 5 == 4) plan.peel_finds.push_back(Request{UF_FIND, v, v, 0});
+    else plan.lane_finds.push_back(Request{UF_FIND, v, v, 0});
+  }
+  return plan;
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -883,6 +941,49 @@ int main(int argc, char** argv) {
     }
     finish(name, alive && bench.errors == errors_before && requests > 0);
   };
+
+  // Empty table after reset
+  //
+  // Must run before any other decode, because it relies on the random
+  // initial contents of the RAMs. Words whose tag matches the first
+  // generation are found as members unless the reset sweep cleared them.
+  if (wanted("uf_empty_after_reset")) {
+    int errors_before = bench.errors;
+    uint64_t requests = 0, busy = 0;
+    Bench::Plan plan = make_sweep_check(bench.rng);
+    bool alive = bench.run_decode(plan, table, requests, busy);
+    finish("uf_empty_after_reset", alive && bench.errors == errors_before && requests > 0);
+  }
+
+  // Reset inside a decode
+  //
+  // Each trial cuts the first decode after reset at a random cycle, resets
+  // again and decodes the same vertices afresh. Both decodes carry the same
+  // generation tag, so any write of the cut decode that lands after the
+  // second reset shows up in the second decode.
+  if (wanted("uf_reset_mid_decode")) {
+    int errors_before = bench.errors;
+    uint64_t requests = 0, busy = 0;
+    bool alive = true;
+    int cut = 0;
+    for (int trial = 0; trial < 300 && alive; trial++) {
+      bench.reset();
+      Bench::Plan first = make_plan(bench.rng, 5, 10, 0.3, 40, 0.0, none, false, false, SINGLE);
+      bench.stop_cycle = bench.cycle + 10 + bench.rng() % 300;
+      bench.stopped    = false;
+      alive            = bench.run_decode(first, table, requests, busy) || bench.stopped;
+      cut += bench.stopped ? 1 : 0;
+      bench.stop_cycle = 0;
+      if (!alive) break;
+
+      bench.reset();
+      Bench::Plan second = make_after_cut(bench.rng, touched(first));
+      alive = bench.run_decode(second, table, requests, busy);
+    }
+    std::printf("  uf_reset_mid_decode: %d of 300 decodes cut by reset\n", cut);
+    bench.reset();
+    finish("uf_reset_mid_decode", alive && bench.errors == errors_before && cut > 0);
+  }
 
   // Latency of a lone find on a root and on a vertex one link below it
   if (wanted("uf_find_latency")) {
