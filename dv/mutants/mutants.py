@@ -7,8 +7,9 @@
 draw  picks lines once with shuf, half in control logic, and appends rows to
       the table, optionally from named files only. Existing rows are never
       changed.
-run   applies each enabled row (yes, waived or known), or the named ones,
-      to a copy of rtl/ and runs its test there.
+run   applies each enabled row (yes, equivalent, waived or known), or the
+      named ones, to a copy of rtl/ and runs its test there. An equivalent
+      row runs an eqy proof of the original unit against the copy instead.
 """
 
 import argparse
@@ -17,6 +18,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -44,6 +46,38 @@ OPERATORS = [
     (r" \| ", " & "),
     (r" \^ ", " | "),
 ]
+
+# =============================================================================
+# Equivalence proofs
+# =============================================================================
+
+# Units are read at the reduced build, with interface ports left at the top
+PROOF_UNITS = {
+    "status": ("cq_status", [
+        "rtl/cq_pkg.sv", "rtl/if/cq_status_if.sv", "rtl/if/cq_reg_if.sv",
+        "rtl/units/cq_status.sv"]),
+    "uf": ("cq_uf", [
+        "rtl/cq_pkg.sv", "rtl/units/cq_uf_pkg.sv", "rtl/if/cq_uf_if.sv",
+        "rtl/common/cq_fifo.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
+        "rtl/units/cq_uf_bank.sv", "rtl/units/cq_uf_walker.sv", "rtl/units/cq_uf_commit.sv",
+        "rtl/units/cq_uf.sv"]),
+}
+
+# Row: unit, unchanged modules kept as black boxes, nets that are no cut
+# point, and whether undefined values read as zero in both designs. A net
+# whose driver the mutant changes must not be a cut point, or eqy reports the
+# difference there even when no output sees it.
+#
+# m46 reads one entry past a packed array. That read returns x, and an if
+# whose condition is x takes its else branch, as a zero does. The proof holds
+# for that reading, not for a synthesis tool free to pick any value.
+PROOFS = {
+    "m16": ("status", [], ["read_value", "mapped"], False),
+    "m41": ("uf", ["cq_uf_walker", "cq_uf_commit", "cq_sram_2p"], [], False),
+    "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_commit"], [], True),
+}
+
+PROOF_TIME_LIMIT = 1200
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|done|start|last|pending|claim|lock|full|empty|count)\b|_valid|_ready|_state")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|inout|parameter|localparam|typedef|`|\)|\(|end\b|begin\b|else\s*$)")
@@ -160,23 +194,80 @@ def apply(row, target):
     return True
 
 
+def eqy_config(row, target):
+    unit, blackboxes, unmatched, zero_undefined = PROOFS[row["id"]]
+    top, files = PROOF_UNITS[unit]
+    flags = ["--allow-toplevel-iface-ports", "--no-synthesis-define", "-D", "CQ_MAX_DISTANCE=5"]
+    flags += [f"--blackboxed-module {name}" for name in blackboxes]
+    lines = []
+    for side, base in (("gold", ROOT), ("gate", target)):
+        sources = " ".join(os.path.join(base, name) for name in files)
+        lines += [f"[{side}]", f"read_slang {' '.join(flags)} {sources} --top {top}",
+                  f"prep -top {top}"]
+        if zero_undefined:
+            lines += ["setundef -zero", "opt -keepdc"]
+        lines.append("")
+    if unmatched:
+        lines.append("[match *]")
+        for net in unmatched:
+            lines += [f"gold-nomatch {net}", f"gate-nomatch {net}"]
+        lines.append("")
+
+    # Most partitions are plain logic that sat closes at once. The few it
+    # cannot close within the time limit go to abc pdr, whose structural
+    # hashing merges the unchanged cones.
+    lines += ["[strategy sat]", "use sat", "depth 5", "timeout 2", "",
+              "[strategy pdr]", "use sby", "engine abc pdr", ""]
+    return "\n".join(lines)
+
+
+def prove_row(row, target):
+    config = os.path.join(target, "proof.eqy")
+    with open(config, "w") as handle:
+        handle.write(eqy_config(row, target))
+    log = os.path.join(target, "proof.log")
+    command = ["eqy", "-f", "-j", "2", "-d", os.path.join(target, "eqy"), config]
+    with open(log, "w") as handle:
+        try:
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError:
+            return "NOBUILD"
+        try:
+            status = process.wait(timeout=PROOF_TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            # eqy leaves its make and solver children behind unless the whole
+            # session is stopped
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return "TIMEOUT"
+    with open(log) as handle:
+        passed = "DONE (PASS, rc=0)" in handle.read()
+    return "PROVED" if status == 0 and passed else "UNPROVED"
+
+
 def run_row(row):
     target = os.path.join(ROOT, "build", "mutants", row["id"])
     if not apply(row, target):
         return row, "GONE"
+    if row["enabled"] == "equivalent":
+        if row["id"] not in PROOFS:
+            return row, "UNPROVED"
+        return row, prove_row(row, target)
     status = subprocess.run(
         [os.path.join(ROOT, "dv", "mutants", "run_one.sh"), target, row["test"]]).returncode
     return row, {0: "SURVIVED", 1: "KILLED", 4: "TIMEOUT"}.get(status, "NOBUILD")
 
 
 def run(args):
-    rows = [row for row in read_table() if row["enabled"] in ("yes", "waived", "known")]
+    rows = [row for row in read_table() if row["enabled"] in ("yes", "equivalent", "waived", "known")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("FAIL no enabled mutant rows")
         return 1
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "KNOWN": 0, "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
+    counts = {"KILLED": 0, "PROVED": 0, "SURVIVED": 0, "UNPROVED": 0, "WAIVED": 0, "KNOWN": 0,
+              "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
             # A waived row is an equivalent mutant with its reason in the note.
@@ -189,17 +280,21 @@ def run(args):
             counts[outcome] += 1
             print(f"{outcome} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"'{row['old']}' -> '{row['new']}' ({row['test']})", flush=True)
-    print(f"mutants: {counts['KILLED']} killed, {counts['SURVIVED']} survived, "
+    print(f"mutants: {counts['KILLED']} killed, {counts['PROVED']} proved equivalent, "
+          f"{counts['SURVIVED']} survived, {counts['UNPROVED']} not proved, "
           f"{counts['WAIVED']} waived, {counts['KNOWN']} known survivors, "
           f"{counts['NOBUILD']} did not build, {counts['GONE']} lines gone, "
           f"{counts['TIMEOUT']} timed out")
-    failed = counts["SURVIVED"] + counts["NOBUILD"] + counts["GONE"] + counts["TIMEOUT"]
-    print(f"{counts['KILLED'] + counts['WAIVED']} passed, {failed} failed, {counts['KNOWN']} known survivors")
+    failed = (counts["SURVIVED"] + counts["UNPROVED"] + counts["NOBUILD"] + counts["GONE"]
+              + counts["TIMEOUT"])
+    passed = counts["KILLED"] + counts["PROVED"] + counts["WAIVED"]
+    print(f"{passed} passed, {failed} failed, {counts['KNOWN']} known survivors")
     return 0 if failed == 0 else 1
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
