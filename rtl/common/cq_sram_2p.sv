@@ -17,7 +17,15 @@ module cq_sram_2p #(
 
   // A read and a write of the same address in one cycle return the old data.
 
+  // Simulation selects the macro branch with CQ_SRAM_MACROS
 `ifdef SYNTHESIS
+  `define CQ_SRAM_2P_MACROS
+`endif
+`ifdef CQ_SRAM_MACROS
+  `define CQ_SRAM_2P_MACROS
+`endif
+
+`ifdef CQ_SRAM_2P_MACROS
   localparam bit UseMacros = cq_sram_pkg::use_macros(WORDS, WIDTH);
   localparam cq_sram_pkg::cq_sram_macro_e Macro = cq_sram_pkg::pick_macro(2, WORDS, WIDTH);
 `else
@@ -44,7 +52,7 @@ module cq_sram_2p #(
     end
 
   end else begin : g_macros
-`ifdef SYNTHESIS
+`ifdef CQ_SRAM_2P_MACROS
 
     localparam int AddressWidth = $clog2(WORDS);
     localparam int MacroWords = cq_sram_pkg::macro_info(Macro).words;
@@ -231,5 +239,7 @@ module cq_sram_2p #(
 
 `endif
   end
+
+  `undef CQ_SRAM_2P_MACROS
 
 endmodule

@@ -7,7 +7,13 @@ BUILD     := $(ROOT)/build/common
 SEEDS     ?= 1 2 3
 VERILATOR ?= verilator
 
-SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+ICARUS    ?= iverilog
+VVP       ?= vvp
+
+# Macro models and their own testbench, paths from the repository root
+SRAM_MODELS := $(ROOT)/dv/sram/sram_models.f
+SRAM_FILES  := $(ROOT)/dv/sram/cq_sram_2p_macro_model.sv $(wildcard $(ROOT)/dv/sram/RM_IHPSG13_*.sv)
+MODEL_TB    := $(ROOT)/dv/sram/sram_model_tb.sv
 
 RTL := $(ROOT)/rtl/common/cq_sram_pkg.sv \
        $(ROOT)/rtl/common/cq_sram_2p.sv \
@@ -21,23 +27,35 @@ BENCH := sram_2p_bench.sv \
 
 FLAGS := --binary --timing --assert \
          --x-initial unique --x-assign unique \
-         --top-module common_tb -j 0
+         --top-module common_tb -j 2
 
-# The macro build runs the SYNTHESIS view of the wrappers on the PDK models.
-# Three model quirks need flags: the two-port models give a parameter a 40-bit
-# default (WIDTHTRUNC), the 64x22 model defines FUNCTIONAL itself
-# (DEFOVERRIDE), and only some models carry a timescale.
-MACRO_FLAGS := +define+SYNTHESIS +define+FUNCTIONAL \
-               --timescale 1ns/1ps -Wno-WIDTHTRUNC -Wno-DEFOVERRIDE \
-               -y $(SRAM_MODELS) \
-               $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
-               $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_ideal.v
+# The macro build selects the macro branch of the wrappers and runs it on the
+# macro models of dv/sram.
+MACRO_FLAGS := +define+CQ_SRAM_MACROS -f dv/sram/sram_models.f
+
+MODEL_FLAGS := --binary --timing -Wall -Wno-fatal \
+               --x-initial unique --x-assign unique \
+               --top-module sram_model_tb -j 2
 
 .PHONY: test clean
 
-# Every seed runs on both builds, and the last line gives the totals
-test: $(BUILD)/model/Vcommon_tb $(BUILD)/macro/Vcommon_tb
+# Every seed runs on both builds, the macro models are checked under both
+# simulators, and the last line gives the totals
+test: $(BUILD)/model/Vcommon_tb $(BUILD)/macro/Vcommon_tb $(BUILD)/sram_model/Vsram_model_tb \
+      $(BUILD)/sram_model/sram_model_tb.vvp
 	@passed=0; failed=0; \
+	for run in "verilator:$(BUILD)/sram_model/Vsram_model_tb +verilator+seed+1" \
+	           "icarus:$(VVP) -n $(BUILD)/sram_model/sram_model_tb.vvp"; do \
+	  name=$${run%%:*}; \
+	  log=$(BUILD)/sram_model/$$name.log; \
+	  if $${run#*:} > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL sram_model_tb on $$name"; \
+	    tail -n 20 $$log; \
+	  fi; \
+	done; \
 	for build in model macro; do \
 	  for seed in $(SEEDS); do \
 	    log=$(BUILD)/$$build/seed$$seed.log; \
@@ -58,10 +76,17 @@ $(BUILD)/model/Vcommon_tb: $(RTL) $(BENCH)
 	mkdir -p $(BUILD)/model
 	$(VERILATOR) $(FLAGS) --Mdir $(BUILD)/model $(RTL) $(BENCH)
 
-$(BUILD)/macro/Vcommon_tb: $(RTL) $(BENCH)
-	@test -d "$(SRAM_MODELS)" || { echo "SRAM models not found, set PDK_ROOT"; exit 1; }
+$(BUILD)/macro/Vcommon_tb: $(RTL) $(BENCH) $(SRAM_MODELS) $(SRAM_FILES)
 	mkdir -p $(BUILD)/macro
-	$(VERILATOR) $(FLAGS) $(MACRO_FLAGS) --Mdir $(BUILD)/macro $(RTL) $(BENCH)
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(MACRO_FLAGS) --Mdir $(BUILD)/macro $(RTL) $(abspath $(BENCH))
+
+$(BUILD)/sram_model/Vsram_model_tb: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
+	mkdir -p $(BUILD)/sram_model
+	cd $(ROOT) && $(VERILATOR) $(MODEL_FLAGS) --Mdir $(BUILD)/sram_model -f dv/sram/sram_models.f $(MODEL_TB)
+
+$(BUILD)/sram_model/sram_model_tb.vvp: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
+	mkdir -p $(BUILD)/sram_model
+	cd $(ROOT) && $(ICARUS) -g2012 -o $@ -c dv/sram/sram_models.f $(MODEL_TB)
 
 clean:
 	rm -rf $(BUILD)
