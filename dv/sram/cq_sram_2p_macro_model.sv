@@ -117,14 +117,16 @@ module cq_sram_2p_macro_model #(
   // Each port records what it did at its edge. The port that runs second in a
   // time step sees both records and spoils whatever collided, because the
   // macro has no conflict handling and the order of the two blocks is free.
-  longint                    a_time;
-  logic                      a_did_write;
-  logic                      a_did_read;
-  logic   [AddressWidth-1:0] a_did_address;
-  longint                    b_time;
-  logic                      b_did_write;
-  logic                      b_did_read;
-  logic   [AddressWidth-1:0] b_did_address;
+  // The time is kept as a real, because a model compiled without a timescale
+  // beside a testbench with one sees every edge at integer time 0.
+  realtime                    a_time;
+  logic                       a_did_write;
+  logic                       a_did_read;
+  logic    [AddressWidth-1:0] a_did_address;
+  realtime                    b_time;
+  logic                       b_did_write;
+  logic                       b_did_read;
+  logic    [AddressWidth-1:0] b_did_address;
 
   initial begin
     a_time = -1;
@@ -162,7 +164,7 @@ module cq_sram_2p_macro_model #(
     if (a_memory_enable === 1'b1 && a_dly !== 1'b1) begin
       $error("%m: A_DLY must be tied to 1");
     end
-    a_time        = $time;
+    a_time        = $realtime;
     a_did_write   = a_write;
     a_did_read    = a_read;
     a_did_address = a_address;
@@ -183,7 +185,7 @@ module cq_sram_2p_macro_model #(
     if (b_memory_enable === 1'b1 && b_dly !== 1'b1) begin
       $error("%m: B_DLY must be tied to 1");
     end
-    b_time        = $time;
+    b_time        = $realtime;
     b_did_write   = b_write;
     b_did_read    = b_read;
     b_did_address = b_address;

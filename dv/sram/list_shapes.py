@@ -5,7 +5,8 @@
 
 """Elaborate cq_top with Verilator for each build, collect the WORDS and
 WIDTH of every cq_sram_2p, and write them as an include file for the wrapper
-testbench. With --check the file is compared instead of written."""
+testbench. With --check the file is compared instead of written, and a
+difference fails."""
 
 import argparse
 import json
@@ -92,13 +93,23 @@ def render(per_build):
         "",
         "// Written by dv/sram/list_shapes.py from a Verilator elaboration",
         "",
-        "// words  width  instances in d17  instances in d5",
+        "// Words  Width  Instances in d17  Instances in d5",
     ]
     for words, width in shapes:
-        lines.append(f"`CQ_SRAM_SHAPE({words:5d}, {width:4d}, "
-                     f"{per_build[17].get((words, width), 0):3d}, "
-                     f"{per_build[5].get((words, width), 0):3d})")
-    return "\n".join(lines) + "\n"
+        lines.append(f"// {words:5d}  {width:5d}  {per_build[17].get((words, width), 0):16d}"
+                     f"  {per_build[5].get((words, width), 0):15d}")
+    lines += [
+        "",
+        f"localparam int Shapes = {len(shapes)};",
+        "localparam int ShapeWords[Shapes] = '{"
+        + ", ".join(str(words) for words, _ in shapes) + "};",
+        "localparam int ShapeWidth[Shapes] = '{"
+        + ", ".join(str(width) for _, width in shapes) + "};",
+    ]
+    # Formatted by Verible, as every other source file
+    result = subprocess.run(["verible-verilog-format", "-"], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout
 
 
 def main():

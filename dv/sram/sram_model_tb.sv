@@ -2,6 +2,12 @@
 // sram_model_tb.sv  Directed checks of the SRAM macro models
 // =============================================================================
 
+// A gate-level testbench normally has a timescale and the netlist and models
+// none, so one Icarus run compiles this file with one.
+`ifdef CQ_SRAM_MODEL_TIMESCALE
+`timescale 1ns / 1ps
+`endif
+
 module sram_model_tb;
 
   localparam int Words = 256;

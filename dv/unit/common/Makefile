@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile  Unit tests for the RAM wrapper and FIFO
+# Makefile  Unit tests for the RAM wrapper, macro models and FIFO
 # =============================================================================
 
 ROOT      := $(abspath ../../..)
@@ -33,19 +33,37 @@ FLAGS := --binary --timing --assert \
 # macro models of dv/sram.
 MACRO_FLAGS := +define+CQ_SRAM_MACROS -f dv/sram/sram_models.f
 
+# The shapes build runs the wrapper over every shape that the d17 and d5
+# builds elaborate, listed in sram_shapes.svh, with the macro branch selected
+SHAPES_BENCH := $(abspath sram_2p_bench.sv sram_shapes_tb.sv)
+SHAPES_FLAGS := --binary --timing --assert \
+                --x-initial unique --x-assign unique \
+                --top-module sram_shapes_tb -j 2 -Idv/unit/common
+
 MODEL_FLAGS := --binary --timing -Wall -Wno-fatal \
                --x-initial unique --x-assign unique \
                --top-module sram_model_tb -j 2
 
 .PHONY: test clean
 
-# Every seed runs on both builds, the macro models are checked under both
-# simulators, and the last line gives the totals
-test: $(BUILD)/model/Vcommon_tb $(BUILD)/macro/Vcommon_tb $(BUILD)/sram_model/Vsram_model_tb \
-      $(BUILD)/sram_model/sram_model_tb.vvp
+# Every seed runs on the three builds, the shape list is compared with a
+# fresh elaboration, the macro models are checked under both simulators, and
+# the last line gives the totals
+test: $(BUILD)/model/Vcommon_tb $(BUILD)/macro/Vcommon_tb $(BUILD)/shapes/Vsram_shapes_tb \
+      $(BUILD)/sram_model/Vsram_model_tb $(BUILD)/sram_model/sram_model_tb.vvp \
+      $(BUILD)/sram_model/sram_model_tb_timescale.vvp
 	@passed=0; failed=0; \
+	if python3 $(ROOT)/dv/sram/list_shapes.py --check --verilator $(VERILATOR) sram_shapes.svh \
+	  > $(BUILD)/shapes/list.log 2>&1; then \
+	  passed=$$((passed + 1)); \
+	else \
+	  failed=$$((failed + 1)); \
+	  echo "FAIL shape list"; \
+	  tail -n 40 $(BUILD)/shapes/list.log; \
+	fi; \
 	for run in "verilator:$(BUILD)/sram_model/Vsram_model_tb +verilator+seed+1" \
-	           "icarus:$(VVP) -n $(BUILD)/sram_model/sram_model_tb.vvp"; do \
+	           "icarus:$(VVP) -n $(BUILD)/sram_model/sram_model_tb.vvp" \
+	           "icarus_timescale:$(VVP) -n $(BUILD)/sram_model/sram_model_tb_timescale.vvp"; do \
 	  name=$${run%%:*}; \
 	  log=$(BUILD)/sram_model/$$name.log; \
 	  if $${run#*:} > $$log 2>&1 && grep -q '^PASS' $$log; then \
@@ -56,10 +74,12 @@ test: $(BUILD)/model/Vcommon_tb $(BUILD)/macro/Vcommon_tb $(BUILD)/sram_model/Vs
 	    tail -n 20 $$log; \
 	  fi; \
 	done; \
-	for build in model macro; do \
+	for build in model macro shapes; do \
+	  binary=$(BUILD)/$$build/Vcommon_tb; \
+	  if [ $$build = shapes ]; then binary=$(BUILD)/shapes/Vsram_shapes_tb; fi; \
 	  for seed in $(SEEDS); do \
 	    log=$(BUILD)/$$build/seed$$seed.log; \
-	    if $(BUILD)/$$build/Vcommon_tb +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	    if $$binary +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
 	      && grep -q '^PASS' $$log; then \
 	      passed=$$((passed + 1)); \
 	    else \
@@ -80,6 +100,11 @@ $(BUILD)/macro/Vcommon_tb: $(RTL) $(BENCH) $(SRAM_MODELS) $(SRAM_FILES)
 	mkdir -p $(BUILD)/macro
 	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(MACRO_FLAGS) --Mdir $(BUILD)/macro $(RTL) $(abspath $(BENCH))
 
+$(BUILD)/shapes/Vsram_shapes_tb: $(RTL) $(SHAPES_BENCH) sram_shapes.svh $(SRAM_MODELS) $(SRAM_FILES)
+	mkdir -p $(BUILD)/shapes
+	cd $(ROOT) && $(VERILATOR) $(SHAPES_FLAGS) $(MACRO_FLAGS) --Mdir $(BUILD)/shapes \
+	  rtl/common/cq_sram_pkg.sv rtl/common/cq_sram_2p.sv $(SHAPES_BENCH)
+
 $(BUILD)/sram_model/Vsram_model_tb: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
 	mkdir -p $(BUILD)/sram_model
 	cd $(ROOT) && $(VERILATOR) $(MODEL_FLAGS) --Mdir $(BUILD)/sram_model -f dv/sram/sram_models.f $(MODEL_TB)
@@ -87,6 +112,10 @@ $(BUILD)/sram_model/Vsram_model_tb: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
 $(BUILD)/sram_model/sram_model_tb.vvp: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
 	mkdir -p $(BUILD)/sram_model
 	cd $(ROOT) && $(ICARUS) -g2012 -o $@ -c dv/sram/sram_models.f $(MODEL_TB)
+
+$(BUILD)/sram_model/sram_model_tb_timescale.vvp: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
+	mkdir -p $(BUILD)/sram_model
+	cd $(ROOT) && $(ICARUS) -g2012 -DCQ_SRAM_MODEL_TIMESCALE -o $@ -c dv/sram/sram_models.f $(MODEL_TB)
 
 clean:
 	rm -rf $(BUILD)

@@ -16,6 +16,12 @@ module sram_2p_bench #(
   localparam int ReadLatency = 2;
   localparam int PhaseCycles = 500;
 
+  // Macro rows as the wrapper builds them, for the row-crossing reads
+  localparam bit UsesMacros = cq_sram_pkg::use_macros(WORDS, WIDTH);
+  localparam cq_sram_pkg::cq_sram_macro_e Macro = cq_sram_pkg::pick_macro(2, WORDS, WIDTH);
+  localparam int MacroWords = UsesMacros ? cq_sram_pkg::macro_info(Macro).words : WORDS;
+  localparam int Rows = cq_sram_pkg::ceil_div(WORDS, MacroWords);
+
   logic                    read_enable;
   logic [AddressWidth-1:0] read_address;
   logic [       WIDTH-1:0] read_data;
@@ -44,6 +50,9 @@ module sram_2p_bench #(
   int write_percent;
   int collision_percent;
   int hot_base;
+  bit stride_phase;
+  int stride_choice;
+  int stride;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH+31:0] word = '0;
@@ -64,26 +73,40 @@ module sram_2p_bench #(
   // Reference model and checking
   // ===========================================================================
 
-  logic [WIDTH-1:0] model       [      WORDS];
-  bit               known       [      WORDS];
-  bit               expect_valid[ReadLatency];
-  logic [WIDTH-1:0] expect_data [ReadLatency];
-  int               cycle;
-  int               checked;
-  int               collisions;
+  logic [       WIDTH-1:0] model              [      WORDS];
+  bit                      known              [      WORDS];
+  bit                      expect_valid       [ReadLatency];
+  logic [       WIDTH-1:0] expect_data        [ReadLatency];
+  int                      cycle;
+  int                      checked;
+  int                      collisions;
+  int                      after_write;
+  int                      row_crossings;
+  bit                      last_read_valid;
+  int                      last_read_row;
+  bit                      last_write_valid;
+  logic [AddressWidth-1:0] last_write_address;
 
   initial begin
-    done          = 1'b0;
-    errors        = 0;
-    checked       = 0;
-    collisions    = 0;
-    cycle         = 0;
-    read_enable   = 1'b0;
-    read_address  = '0;
-    write_enable  = 1'b0;
-    write_address = '0;
-    write_data    = '0;
-    hot_base      = 0;
+    done               = 1'b0;
+    errors             = 0;
+    checked            = 0;
+    collisions         = 0;
+    after_write        = 0;
+    row_crossings      = 0;
+    last_read_valid    = 1'b0;
+    last_read_row      = 0;
+    last_write_valid   = 1'b0;
+    last_write_address = '0;
+    stride_phase       = 1'b0;
+    stride             = 1;
+    cycle              = 0;
+    read_enable        = 1'b0;
+    read_address       = '0;
+    write_enable       = 1'b0;
+    write_address      = '0;
+    write_data         = '0;
+    hot_base           = 0;
     for (int index = 0; index < WORDS; index++) begin
       known[index] = 1'b0;
     end
@@ -115,6 +138,16 @@ module sram_2p_bench #(
       if (read_enable && write_enable && read_address == write_address && known[read_address]) begin
         collisions++;
       end
+      if (read_enable && last_write_valid && read_address == last_write_address) begin
+        after_write++;
+      end
+      if (read_enable && last_read_valid && int'(read_address) / MacroWords != last_read_row) begin
+        row_crossings++;
+      end
+      last_read_valid    = read_enable;
+      last_read_row      = int'(read_address) / MacroWords;
+      last_write_valid   = write_enable;
+      last_write_address = write_address;
 
       if (write_enable) begin
         model[write_address] = write_data;
@@ -126,6 +159,17 @@ module sram_2p_bench #(
         read_percent      = $urandom_range(100, 20);
         write_percent     = $urandom_range(100, 20);
         collision_percent = $urandom_range(50, 0);
+        stride_phase      = ($urandom_range(3, 0) == 0);
+        stride_choice     = $urandom_range(3, 0);
+        case (stride_choice)
+          0: stride = 1;
+          1: stride = MacroWords - 1;
+          2: stride = MacroWords;
+          default: stride = MacroWords + 1;
+        endcase
+        if (stride_phase) begin
+          read_percent = 100;
+        end
       end
       if (cycle % 64 == 0) begin
         hot_base = $urandom_range(WORDS - 1, 0);
@@ -136,8 +180,11 @@ module sram_2p_bench #(
         write_address <= next_write_address;
         write_data    <= random_word();
         read_enable   <= ($urandom_range(99, 0) < read_percent);
+        // Stride phases read back to back across macro rows
         if ($urandom_range(99, 0) < collision_percent) begin
           read_address <= next_write_address;
+        end else if (stride_phase) begin
+          read_address <= AddressWidth'((int'(read_address) + stride) % WORDS);
         end else begin
           read_address <= random_address();
         end
@@ -148,9 +195,17 @@ module sram_2p_bench #(
 
       cycle++;
       if (cycle == CYCLES + ReadLatency + 1) begin
+        // A bench that never met a case it exists for fails
+        if (collisions == 0 || after_write == 0 || (Rows > 1 && row_crossings == 0)) begin
+          errors++;
+          $error("cq_sram_2p %0dx%0d: a traffic case was never met", WORDS, WIDTH);
+        end
         done <= 1'b1;
-        $display("cq_sram_2p %0dx%0d: %0d reads checked, %0d on a same-cycle write, %0d errors",
-                 WORDS, WIDTH, checked, collisions, errors);
+        $display("cq_sram_2p %0dx%0d (%0s, %0d rows): %0d reads checked, %0d errors", WORDS, WIDTH,
+                 UsesMacros ? "macros" : "flops", Rows, checked, errors);
+        $display(
+            "cq_sram_2p %0dx%0d: %0d reads beside a write of the same address, %0d just after one, %0d back to back across rows",
+            WORDS, WIDTH, collisions, after_write, row_crossings);
       end
     end
   end
