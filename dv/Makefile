@@ -50,6 +50,7 @@ test:
 	@$(MAKE) --no-print-directory unit-tests
 	@$(call build_or_fail,d5,$(BUILD_D5))
 	@$(call build_or_fail,d17,$(BUILD_D17))
+	@$(call build_or_fail,d17_macro,$(BUILD_MACRO))
 	@$(MAKE) --no-print-directory top-tests
 	@{ grep -v '^#' $(KNOWN) | awk 'NF { print "known", $$1 }'; \
 	   cat $(RESULTS)/*.result 2>/dev/null; } | awk ' \
@@ -154,6 +155,41 @@ FORCE:
 
 clean:
 	rm -rf $(BUILD_D5) $(BUILD_D17)
+
+# -----------------------------------------------------------------------------
+# Macro build
+# -----------------------------------------------------------------------------
+# A full-size build with the macro branch of every RAM wrapper, running on the
+# macro models of dv/sram. The regression runs one random test with
+# backpressure on it.
+BUILD_MACRO := $(ROOT)/build/tb_d17_macro
+TESTS_MACRO := $(if $(wildcard $(BUILD_MACRO)/Vcq_top),noisy_d17)
+MACRO_FILES := $(wildcard $(ROOT)/dv/sram/*.sv $(ROOT)/dv/sram/*.f)
+
+.PHONY: build-d17-macro clean-macro
+
+build-d17-macro: $(BUILD_MACRO)/Vcq_top
+
+top-tests: $(TESTS_MACRO:%=$(RESULTS)/d17_macro_%.result)
+
+$(RESULTS)/d17_macro_%.result: FORCE
+	@$(call run_test,$(BUILD_MACRO),$*,d17_macro_$*)
+
+$(BUILD_MACRO)/Vcq_top__ALL.a: $(RTL_FILES) $(MACRO_FILES)
+	mkdir -p $(BUILD_MACRO)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) +define+CQ_SRAM_MACROS -f rtl/cq_d17.f -f dv/sram/sram_models.f \
+	  -f rtl/cq_check_files.f --Mdir $(BUILD_MACRO)
+	$(MAKE) -C $(BUILD_MACRO) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+
+$(BUILD_MACRO)/Vcq_top: $(BUILD_MACRO)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	$(MAKE) -C $(BUILD_MACRO) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=17" $(TB_OBJECTS)
+	cd $(BUILD_MACRO) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+
+clean: clean-macro
+
+clean-macro:
+	rm -rf $(BUILD_MACRO)
 
 # -----------------------------------------------------------------------------
 # Measurements
