@@ -398,6 +398,11 @@ from flops, the wrapper decodes the write row into one flop per row, and
 every row of a deep RAM reads, with the addressed row picked behind the
 output registers.
 
+Simulation uses the behavioural array of the wrapper. Defining
+``CQ_SRAM_MACROS`` selects the macro branch instead, which then needs the
+macro models of ``dv/sram``. The synthesized logic is the same with or
+without the define.
+
 Per-decode state is made valid by generation tags, never by sweeping a RAM,
 and every RAM whose contents steer control is swept once after reset.
 

@@ -51,8 +51,9 @@ except those for the shared blocks and the support table.
        edge window and six-slot lookups, compared with a reference array
    * - ``dv/unit/common``
      - ``cq_fifo``, ``cq_sram_2p``
-     - none
-     - SystemVerilog bench, behavioural and macro views of the wrappers
+     - 5 and 17
+     - SystemVerilog bench, random reads and writes on every wrapper shape
+       of both builds, behavioural and macro views, compared with an array
 
 Every run uses a fixed seed and starts from random initial state
 (``+verilator+rand+reset+2`` on a build with ``--x-initial unique
@@ -211,6 +212,10 @@ also run in the coverage build.
        after reset and one round per 96 cycles. No round may be dropped and
        OVERRUN must stay clear.
 
+``noisy_d17`` also runs on a third full-size build, ``build/tb_d17_macro``,
+in which every RAM wrapper uses its macro branch on the macro models of
+``dv/sram``. Its result is named ``d17_macro_noisy_d17``.
+
 Both stall tests keep TREADY low in a fifth of the cycles, and in half of
 them from the round before each switch to twelve rounds after it. TREADY is
 never held low for long, because a decode backlog that builds up behind a
@@ -329,6 +334,48 @@ The support table test is listed below.
        ``scrub_idle`` must be low while a scrub issued by the bench is in
        stages 0 to 2 and high once none is in flight. A watchdog ends the
        test as failed after 200,000 cycles (a passing run takes 13,116).
+
+2.5 RAM Wrapper Tests
+~~~~~~~~~~~~~~~~~~~~~
+
+In simulation a wrapper uses its behavioural array unless ``CQ_SRAM_MACROS``
+is defined. With the define it builds the macro tiles that synthesis
+builds, the held write with its bypass, the row enables, the tile output
+registers and the row multiplexer, on the models in ``dv/sram``. The models
+run under Verilator and Icarus and follow the macro datasheets. A read
+beside a write of the same address on the other port returns X under
+Icarus and a fresh random word under Verilator, so a read that the bypass
+misses is caught. ``dv/sram/sram_models.f`` lists them, with paths from the
+repository root.
+
+The wrapper tests of ``dv/unit/common`` are listed below. Each random bench
+fails when it never reads beside a write of the same address, never reads
+the word written in the cycle before, or, for a RAM of more than one macro
+row, never reads two rows back to back.
+
+.. list-table:: RAM wrapper tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - shape list
+     - The shapes in ``dv/unit/common/sram_shapes.svh`` must equal those
+       of a fresh Verilator elaboration of both builds
+       (``dv/sram/list_shapes.py --check``).
+   * - ``sram_model_tb``
+     - Directed checks of the 256 x 8 and 64 x 22 models under Verilator,
+       under Icarus, and under Icarus with a timescale on the testbench
+       only, as a gate-level testbench has. Write and read, held output,
+       bit mask, write-through, an undefined read beside a write of the
+       same address and the write that still lands.
+   * - ``sram_shapes_tb``
+     - Every shape of both builds and two more that tile the 256 x 16 and
+       512 x 16 macros, macro branch, 20,000 cycles each on three seeds.
+       Stride phases read back to back across macro rows.
+   * - ``common_tb``
+     - Five wrapper shapes and three FIFOs, behavioural and macro branch,
+       on three seeds.
 
 3 Measurement Targets
 ---------------------
