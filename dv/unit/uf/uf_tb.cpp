@@ -279,6 +279,10 @@ class Bench {
   bool            stopped      = false;
   int             errors = 0;
   int             shown  = 0;
+  uint64_t        wraps  = 0;
+  uint64_t        held_cycles = 0;
+
+  int generation_limit() const { return static_cast<int>(dut_->generation_limit); }
 
   void reset() {
     idle_inputs();
@@ -363,6 +367,11 @@ class Bench {
     dut_->clk = 1;
     dut_->eval();
     cycle++;
+
+    int generation = static_cast<int>(dut_->generation);
+    if (last_generation_ == generation_limit() && generation == 0) wraps++;
+    last_generation_ = generation;
+    if (dut_->generation_held && dut_->init_done) held_cycles++;
   }
 
   void report(const std::string& text) {
@@ -595,6 +604,7 @@ class Bench {
   }
 
   std::unique_ptr<Vuf_wrap> dut_;
+  int                       last_generation_ = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -899,6 +909,7 @@ int main(int argc, char** argv) {
     bool rate = shape != SPLIT;
     if (!wanted(name)) return;
     int errors_before = bench.errors;
+    uint64_t wraps_before = bench.wraps, held_before = bench.held_cycles;
     uint64_t requests = 0, busy = 0;
     std::vector<Bench::Rate> phases(4);
     bool alive = true;
@@ -914,6 +925,17 @@ int main(int argc, char** argv) {
       done++;
     }
     bool pass = alive && bench.errors == errors_before && requests > 0 && done == decodes;
+
+    // Every decode advances the generation once, so a run of n periods of
+    // the tag wraps it at least n - 1 times
+    if (tag_wrap) {
+      int      period = bench.generation_limit() + 1;
+      uint64_t wraps  = bench.wraps - wraps_before;
+      std::printf("  %s: %d decodes, %llu wraps of a tag of %d values, %llu cycles held for the scrubber\n",
+                  name.c_str(), done, static_cast<unsigned long long>(wraps), period,
+                  static_cast<unsigned long long>(bench.held_cycles - held_before));
+      pass = pass && wraps >= static_cast<uint64_t>(decodes / period - 1);
+    }
     if (rate) {
       std::printf("  %s: %llu requests in %llu cycles, %.3f requests per cycle\n", name.c_str(),
                   static_cast<unsigned long long>(requests), static_cast<unsigned long long>(busy),
@@ -1011,8 +1033,9 @@ int main(int argc, char** argv) {
   run("uf_random_d5", 200, 5, 0.25, false, SPLIT);
   run("uf_random_d17", 30, 17, 0.25, false, SPLIT);
   run("uf_busy_d5", 100, 5, 0.0, false, SPLIT);
-  // 70,000 decodes cross any generation tag of up to 16 bits
-  run("uf_tag_wrap", 70000, 3, 0.0, true, SPLIT);
+
+  // The decode count follows the tag width, so the tag wraps 64 times
+  run("uf_tag_wrap", 65 * (bench.generation_limit() + 1), 3, 0.0, true, SPLIT);
   run("uf_rate_d3", 50, 3, 0.0, false, SINGLE);
   run("uf_rate_d5", 50, 5, 0.0, false, SINGLE);
   run("uf_rate_d17", 10, 17, 0.0, false, SINGLE);

@@ -11,6 +11,11 @@ module uf_wrap
     input  logic decode_start,
     output logic init_done,
 
+    // generation tag, for the wrap test
+    output logic [cq_uf_pkg::UF_TAG_W-1:0] generation,
+    output logic [                   15:0] generation_limit,
+    output logic                           generation_held,
+
     // grow lanes, one field slice per lane
     input  logic [GROW_LANES-1:0]               lane_valid,
     output logic [GROW_LANES-1:0]               lane_ready,
@@ -144,6 +149,13 @@ module uf_wrap
   assign uf_if.peel_vertex.addr  = peel_addr;
   assign peel_ready              = uf_if.peel_ready;
   assign init_done               = uf_if.init_done;
+
+  // ---------------------------------------------------------------------------
+  // Generation tag
+  // ---------------------------------------------------------------------------
+  assign generation       = u_uf.generation;
+  assign generation_limit = 16'(cq_uf_pkg::UF_GEN_LIMIT);
+  assign generation_held  = u_uf.advance_pending;
 
   // ---------------------------------------------------------------------------
   // Peel response
