@@ -36,21 +36,37 @@ CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
 # CXX_FLAGS, which come later on the compiler line.
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
+# Builds started by the regression take their compile jobs from its slots
+BUILD_JOBS ?= -j 2
+
 TB_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
 RUNTIME    := verilated.o verilated_threads.o
 
-.PHONY: test build build-d5 build-d17 model-lib unit-tests top-tests clean FORCE
+.PHONY: test regression build build-d5 build-d17 model-lib unit-tests top-tests clean FORCE
 
 # -----------------------------------------------------------------------------
 # Regression
 # -----------------------------------------------------------------------------
+# Unit benches, top-level builds and top-level tests run side by side in
+# JOBS slots. The default leaves room for the formal proofs and mutants that
+# .ci/run starts beside the regression on an 8-core, 23 GB machine. Output is
+# synchronized per test, so every test prints its lines together.
+JOBS ?= 4
+
+# Top-level builds, each with its folder and its tests. A build's tests are
+# those its binary lists unless TESTS_<name> names them. A new build needs
+# its name in TOP_BUILDS, its TOP_FOLDER_<name>, a build-<name> target made
+# with tb_build, and TESTS_<name> when it runs only some of the tests. Its
+# results are then named <name>_<test> and counted with the others.
+TOP_BUILDS     := d5 d17
+TOP_FOLDER_d5  := $(BUILD_D5)
+TOP_FOLDER_d17 := $(BUILD_D17)
+
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory unit-tests
-	@$(call build_or_fail,d5,$(BUILD_D5))
-	@$(call build_or_fail,d17,$(BUILD_D17))
-	@$(MAKE) --no-print-directory top-tests
+	@$(MAKE) --no-print-directory model-lib > $(RESULTS)/model_lib.log 2>&1 || true
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target regression BUILD_JOBS=
 	@{ grep -v '^#' $(KNOWN) | awk 'NF { print "known", $$1 }'; \
 	   cat $(RESULTS)/*.result 2>/dev/null; } | awk ' \
 	  $$1 == "known" { known[$$2] = 1; next } \
@@ -65,46 +81,74 @@ test:
 	    printf "%d passed, %d failed, %d known failures\n", passed, failed, expected; \
 	    exit (failed > 0 || passed + failed + expected == 0) ? 1 : 0 }'
 
-# A failed build leaves no binary, so no test runs on stale RTL
+regression: unit-tests $(TOP_BUILDS:%=top-%)
+
+# The model library is made once before the builds, which then only find it
+# up to date. A failed make of it fails every build that needs it.
+#
+# A failed build leaves no binary, so no test runs on stale RTL. Make does not
+# hold back the output of a line that starts a make, so a failure is printed
+# with a single write to keep it whole beside the lines of other jobs.
 define build_or_fail
 $(MAKE) --no-print-directory build-$(1) > $(RESULTS)/build_$(1).log 2>&1 || { \
   rm -f $(2)/Vcq_top; \
-  tail -n 40 $(RESULTS)/build_$(1).log; \
   echo "0 1 build_$(1)" > $(RESULTS)/build_$(1).result; \
-  echo "FAIL build_$(1)"; }
+  { tail -n 40 $(RESULTS)/build_$(1).log; echo "FAIL build_$(1)"; } > $(RESULTS)/build_$(1).shown; \
+  cat $(RESULTS)/build_$(1).shown; }
 endef
 
 # A unit Makefile that prints its own totals is counted by them, any other by
 # its exit status
-unit-tests:
-	@for dir in $(UNIT_DIRS); do \
-	  name=unit_$$(basename $$dir); \
-	  log=$(RESULTS)/$$name.log; \
-	  if $(MAKE) --no-print-directory -C $$dir test > $$log 2>&1; then status=0; else status=1; fi; \
-	  totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
-	  if [ -n "$$totals" ]; then \
-	    passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
-	    failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
-	    if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	  elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
-	  echo "$$passed $$failed $$name" > $(RESULTS)/$$name.result; \
-	  if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
-	  else tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; fi; \
-	done
+UNIT_NAMES := $(foreach dir,$(UNIT_DIRS),unit_$(notdir $(dir)))
+
+unit-tests: $(UNIT_NAMES:%=$(RESULTS)/%.result)
+
+$(RESULTS)/unit_%.result: FORCE
+	@mkdir -p $(RESULTS)
+	@name=unit_$*; \
+	log=$(RESULTS)/$$name.log; \
+	if $(MAKE) --no-print-directory -C unit/$* test > $$log 2>&1; then status=0; else status=1; fi; \
+	totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
+	if [ -n "$$totals" ]; then \
+	  passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
+	  failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
+	  if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
+	echo "$$passed $$failed $$name" > $@; \
+	if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
+	else { tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; } > $$log.shown; \
+	  cat $$log.shown; fi
 
 # -----------------------------------------------------------------------------
 # Top-level tests, listed by the binaries themselves
 # -----------------------------------------------------------------------------
-TESTS_D5  := $(if $(wildcard $(BUILD_D5)/Vcq_top),$(shell $(BUILD_D5)/Vcq_top +list))
-TESTS_D17 := $(if $(wildcard $(BUILD_D17)/Vcq_top),$(shell $(BUILD_D17)/Vcq_top +list))
+# The tests of a build are listed by a make of their own, started once the
+# build has finished, so the list comes from the new binary. The list is
+# expanded only for the build asked for, because another build may still be
+# linking its binary.
+#
+# top_build(name, folder)
+define top_build
+TESTS_$(1) ?= $$(if $$(wildcard $(2)/Vcq_top),$$(shell $(2)/Vcq_top +list))
+RESULTS_$(1) = $$(TESTS_$(1):%=$(RESULTS)/$(1)_%.result)
 
-top-tests: $(TESTS_D5:%=$(RESULTS)/d5_%.result) $(TESTS_D17:%=$(RESULTS)/d17_%.result)
+.PHONY: top-$(1) top-tests-$(1)
+top-$(1):
+	@mkdir -p $(RESULTS)
+	@$$(call build_or_fail,$(1),$(2))
+	@$$(MAKE) --no-print-directory top-tests-$(1)
 
-$(RESULTS)/d5_%.result: FORCE
-	@$(call run_test,$(BUILD_D5),$*,d5_$*)
+top-tests-$(1): $$$$(RESULTS_$(1))
 
-$(RESULTS)/d17_%.result: FORCE
-	@$(call run_test,$(BUILD_D17),$*,d17_$*)
+$(RESULTS)/$(1)_%.result: FORCE
+	@$$(call run_test,$(2),$$*,$(1)_$$*)
+endef
+
+.SECONDEXPANSION:
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_build,$(build),$(TOP_FOLDER_$(build)))))
+
+# Every build's tests, for runs against binaries already built
+top-tests: $(TOP_BUILDS:%=top-tests-%)
 
 # run_test(build, test, result name)
 define run_test
@@ -135,14 +179,16 @@ $(MODEL_LIB): model-lib
 
 # The RTL is verilated and compiled apart from the testbench, so a change on
 # one side leaves the objects of the other in place
+#
+# tb_build(folder, MAX_DISTANCE, extra Verilator options)
 define tb_build
 $(1)/Vcq_top__ALL.a: $(RTL_FILES)
 	mkdir -p $(1)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
-	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(3) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
+	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
 
 $(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
-	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) VPATH=$(TB_DIR) \
 	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=$(2)" $(TB_OBJECTS)
 	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
 endef
