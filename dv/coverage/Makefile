@@ -14,7 +14,7 @@ RUNS       := $(REPORT)/runs.tsv
 PYTHON     ?= python3
 SHELL      := /bin/bash
 TARGET     ?= 90
-JOBS       ?= 2
+JOBS       ?= 4
 
 # The wrapper adds the coverage options and the cover sources to every
 # Verilator call of the regular bench Makefiles
@@ -35,15 +35,14 @@ TOP_RUNTIME := verilated.o verilated_threads.o verilated_cov.o cq_coverage_dump.
 # -----------------------------------------------------------------------------
 # Whole run
 # -----------------------------------------------------------------------------
-# Every run goes ahead when an earlier one failed, so that the report shows
-# all of them. The report then fails on any run that failed or left no data.
+# The three runs go side by side in JOBS slots, and every run goes ahead
+# when another failed, so that the report shows all of them. The report then
+# fails on any run that failed or left no data.
 coverage: tools
 	@rm -rf $(REPORT) $(COV_D5)/data $(COV_UF)/data $(COV_ENGINE)/data
 	@mkdir -p $(REPORT)
 	@: > $(RUNS)
-	@$(MAKE) --no-print-directory run-uf || true
-	@$(MAKE) --no-print-directory run-engine || true
-	@$(MAKE) --no-print-directory run-d5 || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target run-uf run-engine run-d5 || true
 	@$(MAKE) --no-print-directory report
 
 tools:
@@ -54,16 +53,22 @@ tools:
 # -----------------------------------------------------------------------------
 # Unit benches, built and run by their own Makefiles
 # -----------------------------------------------------------------------------
+# The summary of a run is printed with a single write, because make does not
+# hold back the output of a line that starts a make.
+#
 # unit_bench(name, folder)
 define unit_bench
 run-$(1): $(2)/sources.stamp
 	@mkdir -p $(2)/data $(REPORT)
-	@echo "coverage run unit_$(1)"
 	@if CQ_COVERAGE_DIR=$(2)/data CQ_COVERAGE_NAME=$(1) \
 	    $(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$(1) test \
 	      BUILD=$(2)/bench VERILATOR=$(WRAPPER) > $(2)/run.log 2>&1; \
-	 then result=pass; else result=fail; tail -n 20 $(2)/run.log; fi; \
-	 grep -E '^[0-9]+ passed, [0-9]+ failed' $(2)/run.log | tail -n 1 | sed 's/^/  unit_$(1): /'; \
+	 then result=pass; else result=fail; fi; \
+	 { echo "coverage run unit_$(1)"; \
+	   if [ $$$$result = fail ]; then tail -n 20 $(2)/run.log; fi; \
+	   grep -E '^[0-9]+ passed, [0-9]+ failed' $(2)/run.log | tail -n 1 | sed 's/^/  unit_$(1): /'; \
+	 } > $(2)/run.shown; \
+	 cat $(2)/run.shown; \
 	 printf 'unit_$(1)\t%s\t%s\n' $$$$result $(2)/data/$(1).dat >> $(RUNS)
 
 # The bench Makefiles find sub-modules by search path and do not rebuild when
@@ -84,18 +89,18 @@ $(eval $(call unit_bench,engine,$(COV_ENGINE)))
 # MAX_DISTANCE 17 binary exists in this folder, so none of its tests run.
 run-d5: $(COV_D5)/sources.stamp
 	@mkdir -p $(COV_D5)/data $(REPORT)
-	@echo "coverage build d5"
-	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 \
+	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 BUILD_JOBS= \
 	      BUILD_D5=$(COV_D5)/tb VERILATOR=$(WRAPPER) RUNTIME="$(TOP_RUNTIME)" \
 	      > $(COV_D5)/build.log 2>&1; then \
-	  tail -n 30 $(COV_D5)/build.log; \
+	  { echo "coverage build d5"; tail -n 30 $(COV_D5)/build.log; } > $(COV_D5)/build.shown; \
+	  cat $(COV_D5)/build.shown; \
 	  printf 'd5_build\tnobuild\t-\n' >> $(RUNS); \
 	  exit 1; \
 	fi
 	@echo "coverage run d5 tests"
 	@rm -rf $(COV_D5)/tb/results
 	@CQ_COVERAGE_DIR=$(COV_D5)/data CQ_COVERAGE_NAME=d5 \
-	  $(MAKE) --no-print-directory -j $(JOBS) -C $(ROOT)/dv top-tests \
+	  $(MAKE) --no-print-directory -C $(ROOT)/dv top-tests \
 	    BUILD_D5=$(COV_D5)/tb BUILD_D17=$(COV_D5)/none > $(COV_D5)/tests.log 2>&1 || true
 	@grep -E '^d5_[A-Za-z0-9_]+: (PASS|FAIL) ' $(COV_D5)/tests.log | sed 's/^/  /' || true
 	@found=0; \
@@ -128,6 +133,7 @@ report:
 	  --runs $(RUNS) \
 	  --exclusions $(HERE)/exclusions.tsv \
 	  --cover-source $(ROOT)/rtl/check/cq_cover_points.sv \
+	  --bench-points $(HERE)/bench_points.tsv \
 	  --target $(TARGET) | tee $(REPORT)/summary.txt; \
 	 exit $${PIPESTATUS[0]}
 

@@ -21,6 +21,12 @@ COVER_LABEL = re.compile(r"^\s*(cover_[A-Za-z0-9_]+)\s*:\s*$")
 LINE_SPEC = re.compile(r"^(\d+)(?:-(\d+))?$")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 REGIONS_SHOWN = 15
+# A reason is a sentence, not a placeholder
+MIN_REASON_WORDS = 3
+# The top-level runs and the engine bench drive the units as cq_top does. The
+# root table bench sends traffic that the engine never sends, so a point hit
+# there alone counts only as a listed bench point.
+PRODUCT_BENCHES = {"top", "unit_engine"}
 
 # Exit codes: a miss is a result, a failure means the figures cannot be trusted
 EXIT_MISS = 1
@@ -117,7 +123,7 @@ def read_exclusions(path, root):
             match = LINE_SPEC.match(lines)
             if not match:
                 raise CoverageError(f"{path}:{number}: line or range '{lines}' not understood")
-            if not reason:
+            if len(reason.split()) < MIN_REASON_WORDS:
                 raise CoverageError(f"{path}:{number}: exclusion without a reason")
             if not os.path.isfile(os.path.join(root, file_name)):
                 raise CoverageError(f"{path}:{number}: no such file {file_name}")
@@ -146,6 +152,7 @@ def check_runs(path):
     failures = []
     misses = []
     count = 0
+    data_files = []
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, start=1):
             text = raw.rstrip("\n")
@@ -164,9 +171,62 @@ def check_runs(path):
                 misses.append(f"{name} failed, its coverage is counted up to the failure")
             elif result != "pass":
                 raise CoverageError(f"{path}:{number}: unknown result '{result}'")
+            if os.path.isfile(data):
+                data_files.append((name, data))
     if count == 0:
         failures.append("no run was recorded")
-    return count, failures, misses
+    return count, failures, misses, data_files
+
+
+def bench_of(run_name):
+    """Top-level runs are named after their build, unit runs after the bench."""
+    return "top" if re.match(r"^d[0-9]+_", run_name) else run_name
+
+
+# -----------------------------------------------------------------------------
+# Cover points by bench
+# -----------------------------------------------------------------------------
+def read_bench_points(path, labels):
+    """Cover points that only a unit bench can hit, with the bench and reason."""
+    points = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, start=1):
+            text = raw.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            columns = text.split("\t")
+            if len(columns) != 3:
+                raise CoverageError(f"{path}:{number}: want label, bench and reason separated by tabs")
+            label, bench, reason = (column.strip() for column in columns)
+            if label not in labels:
+                raise CoverageError(f"{path}:{number}: no cover point '{label}'")
+            if bench == "top" or not bench:
+                raise CoverageError(f"{path}:{number}: '{label}' needs the unit bench that hits it")
+            if len(reason.split()) < MIN_REASON_WORDS:
+                raise CoverageError(f"{path}:{number}: bench point without a reason")
+            if label in points:
+                raise CoverageError(f"{path}:{number}: '{label}' listed twice")
+            points[label] = bench
+    return points
+
+
+def user_hits_by_bench(data_files, source_name, root):
+    """Benches in which each cover point was hit, read from every run's own file."""
+    where = defaultdict(set)
+    for run_name, data in data_files:
+        with open(data, encoding="utf-8", errors="strict") as handle:
+            for raw in handle:
+                if "\x01t\x02user" not in raw:
+                    continue
+                match = RECORD.match(raw.rstrip("\n"))
+                if not match:
+                    raise CoverageError(f"{data}: unparsed user point")
+                fields = dict(pair.partition("\x02")[::2] for pair in match.group(1).split("\x01") if pair)
+                if relative_path(root, fields.get("f", "")) != source_name:
+                    continue
+                if int(match.group(2)) > 0:
+                    where[fields.get("o", "")].add(bench_of(run_name))
+    return where
 
 
 # -----------------------------------------------------------------------------
@@ -293,13 +353,14 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
+    parser.add_argument("--bench-points", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
     root = os.path.abspath(args.root)
 
     all_points = read_points(args.data, root)
     rows = read_exclusions(args.exclusions, root)
-    run_count, run_failures, run_misses = check_runs(args.runs)
+    run_count, run_failures, run_misses, data_files = check_runs(args.runs)
     lines, arms, excluded_count = unit_points(all_points, rows, root)
 
     tally = defaultdict(lambda: [0, 0, 0, 0])
@@ -334,15 +395,42 @@ def main():
 
     source_name = relative_path(root, os.path.abspath(args.cover_source))
     labels, hits = cover_points(all_points, args.cover_source, source_name, root)
-    unhit = [label for label in labels if hits[label] == 0]
+    bench_points = read_bench_points(args.bench_points, labels)
+    where = user_hits_by_bench(data_files, source_name, root)
+
+    # A point counts when a bench that drives the units as cq_top does hit
+    # it. A listed bench point counts when its own bench hit it, and a
+    # listing that such a bench makes stale is an error, as a stale
+    # exclusion is.
+    unhit = []
+    notes = {}
+    for label in labels:
+        benches = where[label]
+        if label in bench_points:
+            if benches & PRODUCT_BENCHES:
+                raise CoverageError(f"{label} is listed as a bench point but was hit in "
+                                    + ", ".join(sorted(benches & PRODUCT_BENCHES)))
+            if bench_points[label] not in benches:
+                unhit.append(label)
+            notes[label] = f"bench point of {bench_points[label]}"
+        elif not benches & PRODUCT_BENCHES:
+            unhit.append(label)
+            if benches:
+                notes[label] = "hit only in " + ", ".join(sorted(benches)) + ", not listed as a bench point"
+    if hits and sum(hits.values()) > 0 and not where:
+        raise CoverageError("no cover point hit in any run's own file, though the merged data has hits")
 
     print()
-    print(f"Cover points of {source_name}")
+    print(f"Cover points of {source_name}, with the benches that hit them")
     print()
     for label in labels:
-        print(f"  {label:<40} {hits[label] if hits[label] else 'MISS':>8}")
+        shown_hits = hits[label] if label not in unhit else "MISS"
+        benches = ", ".join(sorted(where[label])) or "-"
+        note = f"  ({notes[label]})" if label in notes else ""
+        print(f"  {label:<40} {shown_hits:>8}  {benches}{note}")
     print()
-    print(f"  {len(labels) - len(unhit)} of {len(labels)} cover points hit")
+    print(f"  {len(labels) - len(unhit)} of {len(labels)} cover points hit, "
+          f"{len(bench_points)} of them bench points")
 
     print()
     for message in run_failures:
@@ -350,7 +438,7 @@ def main():
     for message in run_misses:
         print(f"FAIL {message}")
     for label in unhit:
-        print(f"MISS {label}")
+        print(f"MISS {label}" + (f" ({notes[label]})" if label in notes else ""))
     if total < args.target:
         print(f"MISS line and branch coverage below {args.target:g}%")
     if run_failures:
