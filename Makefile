@@ -43,8 +43,12 @@ sustain:
 formal:
 	$(MAKE) -C formal -j2
 
+# Mutant copies built and run side by side. With the regression's JOBS and
+# the two formal jobs this fills an 8-core machine during .ci/run.
+MUTANT_JOBS ?= 3
+
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn synth
