@@ -139,6 +139,7 @@ top-$(1):
 	@$$(MAKE) --no-print-directory top-tests-$(1)
 
 top-tests-$(1): $$$$(RESULTS_$(1))
+	@:
 
 $(RESULTS)/$(1)_%.result: FORCE
 	@$$(call run_test,$(2),$$*,$(1)_$$*)
@@ -150,16 +151,23 @@ $(foreach build,$(TOP_BUILDS),$(eval $(call top_build,$(build),$(TOP_FOLDER_$(bu
 # Every build's tests, for runs against binaries already built
 top-tests: $(TOP_BUILDS:%=top-tests-%)
 
+# A run that ends without a PASS or FAIL line fails, whatever its exit status
+#
 # run_test(build, test, result name)
 define run_test
 mkdir -p $(RESULTS); \
-if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1; then \
+if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1 \
+   && grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
   echo "1 0 $(3)" > $(RESULTS)/$(3).result; \
 else \
   echo "0 1 $(3)" > $(RESULTS)/$(3).result; \
   tail -n 25 $(RESULTS)/$(3).log; \
 fi; \
-grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /' || echo "FAIL $(3) (no result line)"
+if grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
+  grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /'; \
+else \
+  echo "$(3): FAIL (no result line)"; \
+fi
 endef
 
 # -----------------------------------------------------------------------------
