@@ -15,7 +15,7 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
                          $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
-UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Makefile unit/support/Makefile unit/common/Makefile))
+UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/engine/Makefile unit/uf/Makefile unit/support/Makefile unit/common/Makefile))
 
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
@@ -58,7 +58,7 @@ JOBS ?= 4
 # its name in TOP_BUILDS, its TOP_FOLDER_<name>, a build-<name> target made
 # with tb_build, and TESTS_<name> when it runs only some of the tests. Its
 # results are then named <name>_<test> and counted with the others.
-TOP_BUILDS     := d5 d17
+TOP_BUILDS     := d17 d5
 TOP_FOLDER_d5  := $(BUILD_D5)
 TOP_FOLDER_d17 := $(BUILD_D17)
 
@@ -81,7 +81,9 @@ test:
 	    printf "%d passed, %d failed, %d known failures\n", passed, failed, expected; \
 	    exit (failed > 0 || passed + failed + expected == 0) ? 1 : 0 }'
 
-regression: unit-tests $(TOP_BUILDS:%=top-%)
+# Make starts prerequisites in the order given, so the longest chains come
+# first: the top-level builds with their tests, then the engine bench.
+regression: $(TOP_BUILDS:%=top-%) unit-tests
 
 # The model library is made once before the builds, which then only find it
 # up to date. A failed make of it fails every build that needs it.
