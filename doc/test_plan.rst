@@ -297,7 +297,10 @@ The root table tests are listed below.
    * - ``uf_busy_d5``
      - The same at d = 5 with every lane offering in every cycle.
    * - ``uf_tag_wrap``
-     - 70,000 decodes, enough to wrap any generation tag of up to 16 bits.
+     - Small decodes at d = 3 over 65 periods of the generation tag
+       (4,160 decodes with the 6-bit tag), as fast as the unit takes them.
+       The test fails unless the tag wrapped at least 64 times. It prints
+       the wraps and the cycles in which a decode waited for the scrubber.
    * - ``uf_rate_d3``, ``_d5``, ``_d17``
      - Requests per cycle with every port offering in every cycle, defects
        followed by mixed unions, boundary requests and finds in one list,
@@ -526,7 +529,9 @@ points are listed below.
        before.
    * - ``cover_uf_peel_meets_lane``
      - A peel find and a lane request in one bank are accepted in one
-       cycle.
+       cycle. This is a bench point of the root table testbench. In
+       ``cq_top`` and in the engine testbench peeling starts only after
+       growth has finished, so no lane request can meet a peel find there.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.
@@ -541,8 +546,8 @@ points are listed below.
 
 ``make coverage`` builds three coverage variants with ``--coverage-line
 --coverage-user`` and runs on each the same tests as ``make test``, with the
-same seeds. The runs are listed below. The whole run takes about seven
-minutes on two cores.
+same seeds. The three variants are built and run side by side in ``JOBS``
+slots, as in ``make test``. The runs are listed below.
 
 .. list-table:: Coverage runs
    :header-rows: 1
@@ -578,9 +583,22 @@ covered lines and arms over the number of lines and arms. Files are grouped
 into units by name, so ``cq_grow_lane.sv`` counts to ``cq_grow``.
 
 The target is met when the total reaches 90% and every cover point of
-section 4 was hit in at least one run. The summary lists the largest
-uncovered regions (runs of uncovered lines with the arms missed inside
-them) so that tests can be asked for.
+section 4 was hit in at least one run of a bench that drives the units as
+``cq_top`` does, that is a top-level run or the engine testbench. The
+summary lists the largest uncovered regions (runs of uncovered lines with
+the arms missed inside them) so that tests can be asked for.
+
+The summary also names, for every cover point, the benches whose runs hit
+it (``top`` for the top-level runs, ``unit_engine`` and ``unit_uf`` for the
+unit benches). The root table testbench sends request mixes that the engine
+never sends, so a point that only it can reach is a bench point, such as
+``cover_uf_peel_meets_lane``. A bench point is listed in
+``dv/coverage/bench_points.tsv`` with its bench and the reason, one row per
+point separated by tabs, and it counts as hit only when its own bench hit
+it. A bench point hit at the top level or in the engine testbench makes the
+report fail as a stale row, so the row is removed once such a run reaches
+the point. A point hit in the root table testbench alone and not listed is
+a miss.
 
 5.3 Result
 ~~~~~~~~~~
@@ -603,8 +621,8 @@ than a met target ends the run with a non-zero exit status.
    * - Could not run
      - ``coverage: could not run:`` with the reason, when a tool or file is
        missing, a build failed, a run wrote no coverage file, a coverage
-       line could not be parsed, or an exclusion is malformed or matches no
-       point
+       line could not be parsed, an exclusion is malformed or matches no
+       point, or a bench point row is malformed or stale
 
 5.4 Exclusions
 ~~~~~~~~~~~~~~
@@ -617,7 +635,8 @@ default arm of a case over a complete enum, or an arm that a bound
 assertion proves unreachable. The reason names why the code cannot be
 reached. Code is never excluded because no test reaches it, because that
 is a missing test. A row that matches no coverage point fails the run, so
-rows are removed together with the code they cover.
+rows are removed together with the code they cover. A row whose reason has
+fewer than three words also fails the run.
 
 6 Arm Checks
 ------------
