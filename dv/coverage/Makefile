@@ -85,8 +85,8 @@ $(eval $(call unit_bench,engine,$(COV_ENGINE)))
 # -----------------------------------------------------------------------------
 # Top-level bench at MAX_DISTANCE 5
 # -----------------------------------------------------------------------------
-# The tests are those the bench lists, run by the regression's own rule. No
-# MAX_DISTANCE 17 binary exists in this folder, so none of its tests run.
+# The tests are those the bench lists, run by the regression's own rule for
+# the d5 build only.
 run-d5: $(COV_D5)/sources.stamp
 	@mkdir -p $(COV_D5)/data $(REPORT)
 	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 BUILD_JOBS= \
@@ -100,8 +100,8 @@ run-d5: $(COV_D5)/sources.stamp
 	@echo "coverage run d5 tests"
 	@rm -rf $(COV_D5)/tb/results
 	@CQ_COVERAGE_DIR=$(COV_D5)/data CQ_COVERAGE_NAME=d5 \
-	  $(MAKE) --no-print-directory -C $(ROOT)/dv top-tests \
-	    BUILD_D5=$(COV_D5)/tb BUILD_D17=$(COV_D5)/none > $(COV_D5)/tests.log 2>&1 || true
+	  $(MAKE) --no-print-directory -C $(ROOT)/dv top-tests-d5 \
+	    BUILD_D5=$(COV_D5)/tb > $(COV_D5)/tests.log 2>&1 || true
 	@grep -E '^d5_[A-Za-z0-9_]+: (PASS|FAIL) ' $(COV_D5)/tests.log | sed 's/^/  /' || true
 	@found=0; \
 	 for file in $(COV_D5)/tb/results/d5_*.result; do \
