@@ -36,7 +36,9 @@ CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
 # CXX_FLAGS, which come later on the compiler line.
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
-# Builds started by the regression take their compile jobs from its slots
+# Every build compiles with two jobs of its own, as the unit benches do. Taken
+# from the regression's slots, the d17 build would compile one file at a
+# time while the unit benches hold the other slots.
 BUILD_JOBS ?= -j 2
 
 TB_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
@@ -66,7 +68,7 @@ test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory model-lib > $(RESULTS)/model_lib.log 2>&1 || true
-	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target regression BUILD_JOBS=
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target regression
 	@{ grep -v '^#' $(KNOWN) | awk 'NF { print "known", $$1 }'; \
 	   cat $(RESULTS)/*.result 2>/dev/null; } | awk ' \
 	  $$1 == "known" { known[$$2] = 1; next } \

@@ -89,7 +89,7 @@ $(eval $(call unit_bench,engine,$(COV_ENGINE)))
 # the d5 build only.
 run-d5: $(COV_D5)/sources.stamp
 	@mkdir -p $(COV_D5)/data $(REPORT)
-	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 BUILD_JOBS= \
+	@if ! $(MAKE) --no-print-directory -C $(ROOT)/dv build-d5 \
 	      BUILD_D5=$(COV_D5)/tb VERILATOR=$(WRAPPER) RUNTIME="$(TOP_RUNTIME)" \
 	      > $(COV_D5)/build.log 2>&1; then \
 	  { echo "coverage build d5"; tail -n 30 $(COV_D5)/build.log; } > $(COV_D5)/build.shown; \
