@@ -2,20 +2,21 @@
 # Makefile  Testbench builds and the test regression
 # =============================================================================
 
-ROOT      := $(abspath ..)
-VERILATOR ?= verilator
-BUILD_D5  := $(ROOT)/build/tb_d5
-BUILD_D17 := $(ROOT)/build/tb_d17
-RESULTS   := $(BUILD_D5)/results
-MODEL_DIR := $(BUILD_D5)/model
-MODEL_LIB := $(MODEL_DIR)/libcqmodel.a
+ROOT        := $(abspath ..)
+VERILATOR   ?= verilator
+BUILD_D5    := $(ROOT)/build/tb_d5
+BUILD_D17   := $(ROOT)/build/tb_d17
+BUILD_MACRO := $(ROOT)/build/tb_d17_macro
+RESULTS     := $(BUILD_D5)/results
+MODEL_DIR   := $(BUILD_D5)/model
+MODEL_LIB   := $(MODEL_DIR)/libcqmodel.a
 
 TB_DIR     := $(ROOT)/dv/tb
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
                          $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
-UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/uf/Makefile unit/engine/Makefile unit/support/Makefile unit/common/Makefile))
+UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/engine/Makefile unit/uf/Makefile unit/support/Makefile unit/common/Makefile))
 
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
@@ -36,22 +37,43 @@ CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
 # CXX_FLAGS, which come later on the compiler line.
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
+# Every build compiles with two jobs of its own, as the unit benches do. Taken
+# from the regression's slots, the d17 build would compile one file at a
+# time while the unit benches hold the other slots.
+BUILD_JOBS ?= -j 2
+
 TB_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
 RUNTIME    := verilated.o verilated_threads.o
 
-.PHONY: test build build-d5 build-d17 model-lib unit-tests top-tests clean FORCE
+.PHONY: test regression build build-d5 build-d17 build-d17_macro model-lib unit-tests top-tests clean FORCE
 
 # -----------------------------------------------------------------------------
 # Regression
 # -----------------------------------------------------------------------------
+# Unit benches, top-level builds and top-level tests run side by side in
+# JOBS slots. The default leaves room for the formal proofs and mutants that
+# .ci/run starts beside the regression on an 8-core, 23 GB machine. Output is
+# synchronized per test, so every test prints its lines together.
+JOBS ?= 4
+
+# Top-level builds, each with its folder and its tests. A build's tests are
+# those its binary lists unless TESTS_<name> names them. A new build needs
+# its name in TOP_BUILDS, its TOP_FOLDER_<name>, a build-<name> target made
+# with tb_build, and TESTS_<name> when it runs only some of the tests. Its
+# results are then named <name>_<test> and counted with the others.
+TOP_BUILDS           := d17 d17_macro d5
+TOP_FOLDER_d5        := $(BUILD_D5)
+TOP_FOLDER_d17       := $(BUILD_D17)
+TOP_FOLDER_d17_macro := $(BUILD_MACRO)
+
+# The macro build runs one random test with backpressure
+TESTS_d17_macro := noisy_d17
+
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory unit-tests
-	@$(call build_or_fail,d5,$(BUILD_D5))
-	@$(call build_or_fail,d17,$(BUILD_D17))
-	@$(call build_or_fail,d17_macro,$(BUILD_MACRO))
-	@$(MAKE) --no-print-directory top-tests
+	@$(MAKE) --no-print-directory model-lib > $(RESULTS)/model_lib.log 2>&1 || true
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target regression
 	@{ grep -v '^#' $(KNOWN) | awk 'NF { print "known", $$1 }'; \
 	   cat $(RESULTS)/*.result 2>/dev/null; } | awk ' \
 	  $$1 == "known" { known[$$2] = 1; next } \
@@ -66,57 +88,95 @@ test:
 	    printf "%d passed, %d failed, %d known failures\n", passed, failed, expected; \
 	    exit (failed > 0 || passed + failed + expected == 0) ? 1 : 0 }'
 
-# A failed build leaves no binary, so no test runs on stale RTL
+# Make starts prerequisites in the order given, so the longest chains come
+# first: the top-level builds with their tests, then the engine bench.
+regression: $(TOP_BUILDS:%=top-%) unit-tests
+
+# The model library is made once before the builds, which then only find it
+# up to date. A failed make of it fails every build that needs it.
+#
+# A failed build leaves no binary, so no test runs on stale RTL. Make does not
+# hold back the output of a line that starts a make, so a failure is printed
+# with a single write to keep it whole beside the lines of other jobs.
 define build_or_fail
 $(MAKE) --no-print-directory build-$(1) > $(RESULTS)/build_$(1).log 2>&1 || { \
   rm -f $(2)/Vcq_top; \
-  tail -n 40 $(RESULTS)/build_$(1).log; \
   echo "0 1 build_$(1)" > $(RESULTS)/build_$(1).result; \
-  echo "FAIL build_$(1)"; }
+  { tail -n 40 $(RESULTS)/build_$(1).log; echo "FAIL build_$(1)"; } > $(RESULTS)/build_$(1).shown; \
+  cat $(RESULTS)/build_$(1).shown; }
 endef
 
 # A unit Makefile that prints its own totals is counted by them, any other by
 # its exit status
-unit-tests:
-	@for dir in $(UNIT_DIRS); do \
-	  name=unit_$$(basename $$dir); \
-	  log=$(RESULTS)/$$name.log; \
-	  if $(MAKE) --no-print-directory -C $$dir test > $$log 2>&1; then status=0; else status=1; fi; \
-	  totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
-	  if [ -n "$$totals" ]; then \
-	    passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
-	    failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
-	    if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	  elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
-	  echo "$$passed $$failed $$name" > $(RESULTS)/$$name.result; \
-	  if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
-	  else tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; fi; \
-	done
+UNIT_NAMES := $(foreach dir,$(UNIT_DIRS),unit_$(notdir $(dir)))
+
+unit-tests: $(UNIT_NAMES:%=$(RESULTS)/%.result)
+
+$(RESULTS)/unit_%.result: FORCE
+	@mkdir -p $(RESULTS)
+	@name=unit_$*; \
+	log=$(RESULTS)/$$name.log; \
+	if $(MAKE) --no-print-directory -C unit/$* test > $$log 2>&1; then status=0; else status=1; fi; \
+	totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
+	if [ -n "$$totals" ]; then \
+	  passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
+	  failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
+	  if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
+	echo "$$passed $$failed $$name" > $@; \
+	if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
+	else { tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; } > $$log.shown; \
+	  cat $$log.shown; fi
 
 # -----------------------------------------------------------------------------
 # Top-level tests, listed by the binaries themselves
 # -----------------------------------------------------------------------------
-TESTS_D5  := $(if $(wildcard $(BUILD_D5)/Vcq_top),$(shell $(BUILD_D5)/Vcq_top +list))
-TESTS_D17 := $(if $(wildcard $(BUILD_D17)/Vcq_top),$(shell $(BUILD_D17)/Vcq_top +list))
+# The tests of a build are listed by a make of their own, started once the
+# build has finished, so the list comes from the new binary. The list is
+# expanded only for the build asked for, because another build may still be
+# linking its binary.
+#
+# top_build(name, folder)
+define top_build
+TESTS_$(1) ?= $$(if $$(wildcard $(2)/Vcq_top),$$(shell $(2)/Vcq_top +list))
+RESULTS_$(1) = $$(TESTS_$(1):%=$(RESULTS)/$(1)_%.result)
 
-top-tests: $(TESTS_D5:%=$(RESULTS)/d5_%.result) $(TESTS_D17:%=$(RESULTS)/d17_%.result)
+.PHONY: top-$(1) top-tests-$(1)
+top-$(1):
+	@mkdir -p $(RESULTS)
+	@$$(call build_or_fail,$(1),$(2))
+	@$$(MAKE) --no-print-directory top-tests-$(1)
 
-$(RESULTS)/d5_%.result: FORCE
-	@$(call run_test,$(BUILD_D5),$*,d5_$*)
+top-tests-$(1): $$$$(RESULTS_$(1))
+	@:
 
-$(RESULTS)/d17_%.result: FORCE
-	@$(call run_test,$(BUILD_D17),$*,d17_$*)
+$(RESULTS)/$(1)_%.result: FORCE
+	@$$(call run_test,$(2),$$*,$(1)_$$*)
+endef
 
+.SECONDEXPANSION:
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_build,$(build),$(TOP_FOLDER_$(build)))))
+
+# Every build's tests, for runs against binaries already built
+top-tests: $(TOP_BUILDS:%=top-tests-%)
+
+# A run that ends without a PASS or FAIL line fails, whatever its exit status
+#
 # run_test(build, test, result name)
 define run_test
 mkdir -p $(RESULTS); \
-if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1; then \
+if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1 \
+   && grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
   echo "1 0 $(3)" > $(RESULTS)/$(3).result; \
 else \
   echo "0 1 $(3)" > $(RESULTS)/$(3).result; \
   tail -n 25 $(RESULTS)/$(3).log; \
 fi; \
-grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /' || echo "FAIL $(3) (no result line)"
+if grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
+  grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /'; \
+else \
+  echo "$(3): FAIL (no result line)"; \
+fi
 endef
 
 # -----------------------------------------------------------------------------
@@ -128,6 +188,8 @@ build-d5: $(BUILD_D5)/Vcq_top
 
 build-d17: $(BUILD_D17)/Vcq_top
 
+build-d17_macro: $(BUILD_MACRO)/Vcq_top
+
 # The model's own Makefile builds its library, here into this build folder
 model-lib: FORCE
 	$(MAKE) -C model lib BUILD=$(MODEL_DIR)
@@ -136,14 +198,16 @@ $(MODEL_LIB): model-lib
 
 # The RTL is verilated and compiled apart from the testbench, so a change on
 # one side leaves the objects of the other in place
+#
+# tb_build(folder, MAX_DISTANCE, extra Verilator options)
 define tb_build
 $(1)/Vcq_top__ALL.a: $(RTL_FILES)
 	mkdir -p $(1)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
-	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(3) -f rtl/cq_d$(2).f -f rtl/cq_check_files.f --Mdir $(1)
+	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
 
 $(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
-	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) VPATH=$(TB_DIR) \
 	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=$(2)" $(TB_OBJECTS)
 	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
 endef
@@ -151,45 +215,18 @@ endef
 $(eval $(call tb_build,$(BUILD_D5),5))
 $(eval $(call tb_build,$(BUILD_D17),17))
 
+# The macro build selects the macro branch of every RAM wrapper and runs on
+# the macro models of dv/sram
+MACRO_FILES := $(wildcard $(ROOT)/dv/sram/*.sv $(ROOT)/dv/sram/*.f)
+
+$(eval $(call tb_build,$(BUILD_MACRO),17,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f))
+
+$(BUILD_MACRO)/Vcq_top__ALL.a: $(MACRO_FILES)
+
 FORCE:
 
 clean:
-	rm -rf $(BUILD_D5) $(BUILD_D17)
-
-# -----------------------------------------------------------------------------
-# Macro build
-# -----------------------------------------------------------------------------
-# A full-size build with the macro branch of every RAM wrapper, running on the
-# macro models of dv/sram. The regression runs one random test with
-# backpressure on it.
-BUILD_MACRO := $(ROOT)/build/tb_d17_macro
-TESTS_MACRO := $(if $(wildcard $(BUILD_MACRO)/Vcq_top),noisy_d17)
-MACRO_FILES := $(wildcard $(ROOT)/dv/sram/*.sv $(ROOT)/dv/sram/*.f)
-
-.PHONY: build-d17-macro clean-macro
-
-build-d17-macro: $(BUILD_MACRO)/Vcq_top
-
-top-tests: $(TESTS_MACRO:%=$(RESULTS)/d17_macro_%.result)
-
-$(RESULTS)/d17_macro_%.result: FORCE
-	@$(call run_test,$(BUILD_MACRO),$*,d17_macro_$*)
-
-$(BUILD_MACRO)/Vcq_top__ALL.a: $(RTL_FILES) $(MACRO_FILES)
-	mkdir -p $(BUILD_MACRO)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) +define+CQ_SRAM_MACROS -f rtl/cq_d17.f -f dv/sram/sram_models.f \
-	  -f rtl/cq_check_files.f --Mdir $(BUILD_MACRO)
-	$(MAKE) -C $(BUILD_MACRO) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
-
-$(BUILD_MACRO)/Vcq_top: $(BUILD_MACRO)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
-	$(MAKE) -C $(BUILD_MACRO) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
-	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=17" $(TB_OBJECTS)
-	cd $(BUILD_MACRO) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
-
-clean: clean-macro
-
-clean-macro:
-	rm -rf $(BUILD_MACRO)
+	rm -rf $(BUILD_D5) $(BUILD_D17) $(BUILD_MACRO)
 
 # -----------------------------------------------------------------------------
 # Measurements
