@@ -39,6 +39,10 @@ throughput latency accuracy reconfig:
 sustain:
 	$(MAKE) -C dv/unit/engine sustain
 
+.PHONY: profile
+profile:
+	$(MAKE) -C dv/unit/engine profile
+
 .PHONY: formal mutants coverage
 formal:
 	$(MAKE) -C formal -j2

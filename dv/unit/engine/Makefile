@@ -25,7 +25,8 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(foreach unit,$(UNITS),$(wildcard $(ROOT)/rtl/check/$(unit)_*.sv)) \
            $(ROOT)/rtl/check/cq_fifo_check.sv \
            $(ROOT)/rtl/check/cq_common_bind.sv \
-           engine_wrap.sv
+           engine_wrap.sv \
+           engine_profile_probe.sv
 
 BENCH   := engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp
 
@@ -41,7 +42,7 @@ FLAGS := --cc --exe --build -j 2 --assert \
          -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
          --Mdir $(BUILD)
 
-.PHONY: test build sustain clean
+.PHONY: test build sustain profile clean
 
 test:
 	@mkdir -p $(dir $(BUILD))
@@ -66,6 +67,24 @@ sustain:
 	done; \
 	for pid in $$pids; do wait $$pid || status=1; done; \
 	for group in $(SUSTAIN_GROUPS); do cat $(SUSTAIN_LOGS)/sweep_$$group.log; done; \
+	exit $$status
+
+# Growth schedule profile at d = 17, w = 17, kept out of the regression. The
+# random-class windows run beside the two class-0 conditions, so two
+# simulations run at a time. A PROFILE_WINDOWS above 0 sets the windows of
+# every condition.
+PROFILE_LOGS    := $(ROOT)/build/unit_engine_profile
+PROFILE_WINDOWS ?= 0
+
+profile:
+	@mkdir -p $(dir $(BUILD)) $(PROFILE_LOGS)
+	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
+	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
+	@status=0; \
+	run() { $(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7 +profile \
+	  +profile_condition=$$1 +profile_windows=$(PROFILE_WINDOWS) > $(PROFILE_LOGS)/condition_$$1.log 2>&1; }; \
+	run 2 & random=$$!; run 0 || status=1; run 1 || status=1; wait $$random || status=1; \
+	for condition in 0 1 2; do cat $(PROFILE_LOGS)/condition_$$condition.log; done; \
 	exit $$status
 
 build: $(BUILD)/Vengine_wrap

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vengine_wrap.h"
+#include "Vengine_wrap__Dpi.h"
 #include "cq_model.h"
 #include "verilated.h"
 
@@ -786,7 +787,477 @@ int sustain_sweep(Bench& bench, const std::set<int>& distances, int count) {
   return pass ? 0 : 1;
 }
 
+// -----------------------------------------------------------------------------
+// Growth schedule profile
+// -----------------------------------------------------------------------------
+// The probe reports the selected graph's state in every cycle of a decode.
+// The state codes copy the enums of cq_grow and cq_peel.
+constexpr int GROW_SWEEP = 0;
+constexpr int GROW_IDLE  = 1;
+constexpr int GROW_START = 2;
+constexpr int GROW_LOAD  = 3;
+constexpr int GROW_CHECK = 4;
+constexpr int GROW_PASS  = 5;
+constexpr int GROW_UNION = 6;
+constexpr int GROW_SCAN  = 7;
+constexpr int GROW_DONE  = 8;
+constexpr int PEEL_RUN   = 2;
+constexpr int PEEL_DONE  = 4;
+
+struct StepCycles {
+  uint64_t issue         = 0;
+  uint64_t drain         = 0;
+  uint64_t union_commit  = 0;
+  uint64_t union_wait    = 0;
+  uint64_t union_blocked = 0;
+  uint64_t union_empty   = 0;
+  uint64_t scan          = 0;
+  uint64_t check         = 0;
+  uint64_t check_commit  = 0;
+  uint64_t check_wait    = 0;
+  uint64_t check_blocked = 0;
+  uint64_t check_empty   = 0;
+  uint64_t fills         = 0;
+
+  uint64_t pass() const { return issue + drain; }
+  uint64_t unions() const { return union_commit + union_wait + union_blocked + union_empty; }
+  uint64_t total() const { return pass() + unions() + scan + check; }
+  uint64_t commits() const { return union_commit + check_commit; }
+  uint64_t waits() const { return union_wait + check_wait; }
+  uint64_t held() const { return union_blocked + check_blocked; }
+  uint64_t empties() const { return union_empty + check_empty; }
+};
+
+struct DecodeCycles {
+  uint64_t                cycle       = 0;
+  uint64_t                start       = 0;
+  uint64_t                load        = 0;
+  uint64_t                first_check = 0;
+  std::vector<StepCycles> steps;
+  int                     last_state  = -1;
+  bool                    grown       = false;
+  uint64_t                grow_end    = 0;
+  uint64_t                peel_run    = 0;
+  uint64_t                last_retire = 0;
+  uint64_t                release     = 0;
+  bool                    released    = false;
+  uint64_t                first_release   = 0;
+  int                     layers_at_retire = 0;
+  uint64_t                peel_end    = 0;
+};
+
+struct TableLoad {
+  std::vector<uint64_t> histogram;
+  uint64_t              cycles        = 0;
+  uint64_t              sum           = 0;
+  uint64_t              pass_cycles   = 0;
+  uint64_t              pass_requests = 0;
+  uint64_t              pass_commits  = 0;
+  uint64_t              busy_cycles   = 0;
+  uint64_t              busy_commits  = 0;
+  uint64_t              union_cycles  = 0;
+  uint64_t              union_commits = 0;
+  uint64_t              blocked       = 0;
+  uint64_t              pass_sum      = 0;
+  int                   pass_worst    = 0;
+  int                   union_worst   = 0;
+
+  uint64_t percentile(double fraction) const {
+    uint64_t rank = static_cast<uint64_t>(fraction * static_cast<double>(cycles) + 0.999999);
+    uint64_t seen = 0;
+    for (size_t value = 0; value < histogram.size(); value++) {
+      seen += histogram[value];
+      if (seen >= rank) return value;
+    }
+    return histogram.empty() ? 0 : histogram.size() - 1;
+  }
+
+  uint64_t worst() const {
+    for (size_t value = histogram.size(); value > 0; value--)
+      if (histogram[value - 1]) return value - 1;
+    return 0;
+  }
+};
+
+bool         profile_on    = false;
+int          profile_graph = 0;
+DecodeCycles profile_decode;
+TableLoad    profile_table;
+
+void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
+                   int uf_count, int uf_commits, int uf_head_valid, int uf_head_ready, int peel_state,
+                   int peel_retire, int final_layers, int commit_layers) {
+  if (!profile_on || graph != profile_graph) return;
+  DecodeCycles& decode = profile_decode;
+  TableLoad&    table  = profile_table;
+  decode.cycle++;
+
+  // growth phases
+  switch (grow_state) {
+    case GROW_SWEEP:
+    case GROW_IDLE:
+    case GROW_START:
+      if (!decode.grown) decode.start++;
+      break;
+    case GROW_LOAD: decode.load++; break;
+    case GROW_CHECK:
+      if (decode.steps.empty()) {
+        decode.first_check++;
+      } else {
+        // the last unions of a step commit while the check waits for them
+        StepCycles& step = decode.steps.back();
+        step.check++;
+        if (uf_commits > 0) step.check_commit++;
+        else if (uf_head_valid && !uf_head_ready) step.check_wait++;
+        else if (uf_head_valid) step.check_blocked++;
+        else step.check_empty++;
+      }
+      break;
+    case GROW_PASS: {
+      if (decode.last_state == GROW_CHECK) decode.steps.emplace_back();
+      StepCycles& step = decode.steps.back();
+      if (pass_issuing) step.issue++;
+      else step.drain++;
+      step.fills += static_cast<uint64_t>(fills);
+      break;
+    }
+    case GROW_UNION: {
+      StepCycles& step = decode.steps.back();
+      if (uf_commits > 0) step.union_commit++;
+      else if (uf_head_valid && !uf_head_ready) step.union_wait++;
+      else if (uf_head_valid) step.union_blocked++;
+      else step.union_empty++;
+      break;
+    }
+    case GROW_SCAN: decode.steps.back().scan++; break;
+    case GROW_DONE:
+      decode.grown    = true;
+      decode.grow_end = decode.cycle;
+      break;
+    default: break;
+  }
+  decode.last_state = grow_state;
+
+  // root table while growing
+  if (grow_state >= GROW_LOAD && grow_state <= GROW_SCAN) {
+    if (table.histogram.size() <= static_cast<size_t>(uf_count)) table.histogram.resize(uf_count + 1, 0);
+    table.histogram[uf_count]++;
+    table.cycles++;
+    table.sum += static_cast<uint64_t>(uf_count);
+    if (request_blocked) table.blocked++;
+    if (grow_state == GROW_PASS) {
+      table.pass_cycles++;
+      table.pass_requests += static_cast<uint64_t>(requests);
+      table.pass_commits += static_cast<uint64_t>(uf_commits);
+      table.pass_worst = std::max(table.pass_worst, uf_count);
+      table.pass_sum += static_cast<uint64_t>(uf_count);
+      if (uf_count > 0) {
+        table.busy_cycles++;
+        table.busy_commits += static_cast<uint64_t>(uf_commits);
+      }
+    }
+    if (grow_state == GROW_UNION || (grow_state == GROW_CHECK && !decode.steps.empty())) {
+      table.union_cycles++;
+      table.union_commits += static_cast<uint64_t>(uf_commits);
+      table.union_worst = std::max(table.union_worst, uf_count);
+    }
+  }
+
+  // peeling
+  if (decode.grown) {
+    if (peel_state == PEEL_RUN) decode.peel_run++;
+    if (peel_retire) {
+      decode.last_retire      = decode.cycle;
+      decode.layers_at_retire = final_layers;
+    }
+    if (decode.first_release == 0 && final_layers > 0) decode.first_release = decode.cycle;
+    if (!decode.released && commit_layers > 0 && final_layers == commit_layers) {
+      decode.released = true;
+      decode.release  = decode.cycle;
+    }
+    if (peel_state == PEEL_DONE && decode.peel_end == 0) decode.peel_end = decode.cycle;
+  }
+}
+
+// Figures of one decode, with the cycles each schedule change could save
+struct DecodeFigures {
+  uint64_t total        = 0;
+  uint64_t grow         = 0;
+  uint64_t peel         = 0;
+  uint64_t load         = 0;
+  uint64_t start        = 0;
+  int      steps        = 0;
+  int      empty_steps  = 0;
+  int      empty_runs   = 0;
+  uint64_t pass         = 0;
+  uint64_t empty_pass   = 0;
+  uint64_t tail         = 0;
+  uint64_t spread       = 0;
+  uint64_t early_layers = 0;
+  uint64_t peel_run     = 0;
+  StepCycles sum;
+  uint64_t save_collapse_ideal = 0;
+  uint64_t save_collapse       = 0;
+  uint64_t save_overlap        = 0;
+  uint64_t save_two_commits    = 0;
+  uint64_t save_short_finds    = 0;
+  uint64_t save_release        = 0;
+};
+
+DecodeFigures summarize(const DecodeCycles& decode, const Observed& seen) {
+  DecodeFigures figures;
+  figures.total    = seen.cycles;
+  figures.grow     = seen.grow_cycles;
+  figures.peel     = seen.cycles - seen.grow_cycles;
+  figures.load     = decode.load;
+  figures.start    = decode.start;
+  figures.steps    = static_cast<int>(decode.steps.size());
+  figures.peel_run = decode.peel_run;
+  figures.tail     = decode.released && decode.release > decode.last_retire ? decode.release - decode.last_retire : 0;
+  figures.sum.check = decode.first_check;
+  figures.spread    = decode.released && decode.first_release ? decode.release - decode.first_release : 0;
+  figures.early_layers = static_cast<uint64_t>(decode.layers_at_retire);
+
+  bool in_run = false;
+  for (const StepCycles& step : decode.steps) {
+    figures.sum.issue += step.issue;
+    figures.sum.drain += step.drain;
+    figures.sum.union_commit += step.union_commit;
+    figures.sum.union_wait += step.union_wait;
+    figures.sum.union_blocked += step.union_blocked;
+    figures.sum.union_empty += step.union_empty;
+    figures.sum.scan += step.scan;
+    figures.sum.check += step.check;
+    figures.sum.check_commit += step.check_commit;
+    figures.sum.check_wait += step.check_wait;
+    figures.sum.check_blocked += step.check_blocked;
+    figures.sum.check_empty += step.check_empty;
+    figures.pass += step.pass();
+
+    // A step in which no edge fills repeats the one before it. With k known
+    // ahead every such step goes, and when a pass must find k the first of
+    // each run stays.
+    bool empty = step.fills == 0;
+    if (empty) {
+      figures.empty_steps++;
+      figures.empty_pass += step.pass();
+      figures.save_collapse_ideal += step.total();
+      if (in_run) figures.save_collapse += step.total();
+      else figures.empty_runs++;
+    }
+    in_run = empty;
+
+    // union and check hidden behind the pass, never more than the pass
+    figures.save_overlap += std::min(step.unions() + step.scan + step.check, step.pass());
+    figures.save_two_commits += step.commits() / 2;
+    figures.save_short_finds += step.waits();
+  }
+  figures.save_release = figures.tail;
+  return figures;
+}
+
+template <typename Field>
+std::vector<uint64_t> column(const std::vector<DecodeFigures>& rows, Field field) {
+  std::vector<uint64_t> values;
+  for (const DecodeFigures& row : rows) values.push_back(field(row));
+  return values;
+}
+
+double mean_of(const std::vector<uint64_t>& values) {
+  if (values.empty()) return 0.0;
+  double sum = 0;
+  for (uint64_t value : values) sum += static_cast<double>(value);
+  return sum / static_cast<double>(values.size());
+}
+
+uint64_t rank_of(std::vector<uint64_t> values, double fraction) {
+  if (values.empty()) return 0;
+  std::sort(values.begin(), values.end());
+  size_t rank = static_cast<size_t>(fraction * static_cast<double>(values.size()) + 0.999999);
+  return values[std::max<size_t>(rank, 1) - 1];
+}
+
+uint64_t worst_of(const std::vector<uint64_t>& values) {
+  return values.empty() ? 0 : *std::max_element(values.begin(), values.end());
+}
+
+struct Condition {
+  std::string label;
+  double      rate;
+  bool        random;
+  uint64_t    seed;
+  int         windows;
+};
+
+// Totals of a condition after one saving, as mean and 99.9th percentile
+template <typename Field>
+void saving_row(const char* name, const std::vector<DecodeFigures>& rows, Field field) {
+  std::vector<uint64_t> total = column(rows, [](const DecodeFigures& row) { return row.total; });
+  std::vector<uint64_t> after;
+  for (const DecodeFigures& row : rows) after.push_back(row.total - std::min(row.total, field(row)));
+  std::printf("  %-34s  %8.1f  %8.1f  %6llu  %6llu\n", name, mean_of(total) - mean_of(after), mean_of(after),
+              static_cast<unsigned long long>(rank_of(total, 0.999) - rank_of(after, 0.999)),
+              static_cast<unsigned long long>(rank_of(after, 0.999)));
+}
+
+int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only_count) {
+  Tally tally;
+
+  // The first decode after reset waits for the support table sweep, so it is
+  // run before the profile and not counted
+  {
+    std::mt19937_64 local(7);
+    Decode decode = directed("profile first decode", 0, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
+    decode.defects = noise_defects(local, decode.graph, 17, 34, 0.003);
+    check(bench, decode, tally);
+  }
+
+  for (const Condition& condition : conditions) {
+    std::mt19937_64 local(condition.seed);
+    std::vector<DecodeFigures> rows;
+    std::vector<StepCycles>    steps;
+    profile_table = TableLoad();
+    int count = only_count > 0 ? only_count : condition.windows;
+    for (int i = 0; i < count; i++) {
+      Decode decode = directed("profile", i & 1, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
+      if (condition.random) random_classes(local, decode.bank);
+      decode.defects = noise_defects(local, decode.graph, 17, 34, condition.rate);
+      profile_decode = DecodeCycles();
+      profile_graph  = decode.graph;
+      profile_on     = true;
+      Observed seen;
+      check(bench, decode, tally, &seen);
+      profile_on = false;
+      if (!seen.finished) continue;
+      rows.push_back(summarize(profile_decode, seen));
+      steps.insert(steps.end(), profile_decode.steps.begin(), profile_decode.steps.end());
+    }
+
+    auto figure = [&](const char* name, auto field) {
+      std::vector<uint64_t> values = column(rows, field);
+      std::printf("  %-34s  %8.1f  %6llu  %6llu\n", name, mean_of(values),
+                  static_cast<unsigned long long>(rank_of(values, 0.999)),
+                  static_cast<unsigned long long>(worst_of(values)));
+    };
+    auto per_step = [&](const char* name, auto field) {
+      std::vector<uint64_t> values;
+      for (const StepCycles& step : steps) values.push_back(field(step));
+      std::printf("  %-34s  %8.2f  %6llu  %6llu\n", name, mean_of(values),
+                  static_cast<unsigned long long>(rank_of(values, 0.999)),
+                  static_cast<unsigned long long>(worst_of(values)));
+    };
+
+    std::printf("\n  profile %s, d 17, w 17, 34 layers, %zu windows\n", condition.label.c_str(), rows.size());
+    std::printf("  per decode                          mean  p99.9   worst\n");
+    figure("total cycles", [](const DecodeFigures& row) { return row.total; });
+    figure("growth cycles", [](const DecodeFigures& row) { return row.grow; });
+    figure("peel cycles", [](const DecodeFigures& row) { return row.peel; });
+    figure("steps G", [](const DecodeFigures& row) { return static_cast<uint64_t>(row.steps); });
+    figure("idle and start", [](const DecodeFigures& row) { return row.start; });
+    figure("defect load", [](const DecodeFigures& row) { return row.load; });
+    figure("pass, popping", [](const DecodeFigures& row) { return row.sum.issue; });
+    figure("pass, after the last pop", [](const DecodeFigures& row) { return row.sum.drain; });
+    figure("union state", [](const DecodeFigures& row) { return row.sum.unions(); });
+    figure("check state", [](const DecodeFigures& row) { return row.sum.check; });
+    figure("recovery scan", [](const DecodeFigures& row) { return row.sum.scan; });
+    figure("union and check, commit", [](const DecodeFigures& row) { return row.sum.commits(); });
+    figure("union and check, head walking", [](const DecodeFigures& row) { return row.sum.waits(); });
+    figure("union and check, commit held", [](const DecodeFigures& row) { return row.sum.held(); });
+    figure("union and check, table empty", [](const DecodeFigures& row) { return row.sum.empties(); });
+    figure("peel defect intake", [](const DecodeFigures& row) { return row.peel_run; });
+    figure("last tree end to last release", [](const DecodeFigures& row) { return row.tail; });
+    figure("first release to last release", [](const DecodeFigures& row) { return row.spread; });
+    figure("layers released at last tree end", [](const DecodeFigures& row) { return row.early_layers; });
+    figure("steps without a fill", [](const DecodeFigures& row) { return static_cast<uint64_t>(row.empty_steps); });
+    figure("runs of steps without a fill", [](const DecodeFigures& row) { return static_cast<uint64_t>(row.empty_runs); });
+    figure("pass cycles in such steps", [](const DecodeFigures& row) { return row.empty_pass; });
+    {
+      uint64_t pass = 0, empty = 0;
+      for (const DecodeFigures& row : rows) {
+        pass += row.pass;
+        empty += row.empty_pass;
+      }
+      std::printf("  fraction of pass cycles in steps without a fill: %.3f\n",
+                  pass ? static_cast<double>(empty) / static_cast<double>(pass) : 0.0);
+    }
+
+    std::printf("  per step (%zu steps)                 mean  p99.9   worst\n", steps.size());
+    per_step("pass, popping", [](const StepCycles& step) { return step.issue; });
+    per_step("pass, after the last pop", [](const StepCycles& step) { return step.drain; });
+    per_step("union state", [](const StepCycles& step) { return step.unions(); });
+    per_step("check state", [](const StepCycles& step) { return step.check; });
+    per_step("recovery scan", [](const StepCycles& step) { return step.scan; });
+    per_step("union and check, commit", [](const StepCycles& step) { return step.commits(); });
+    per_step("union and check, head walking", [](const StepCycles& step) { return step.waits(); });
+    per_step("union and check, table empty", [](const StepCycles& step) { return step.empties(); });
+    per_step("edge fills", [](const StepCycles& step) { return step.fills; });
+
+    const TableLoad& table = profile_table;
+    std::printf("  root table entries per cycle of growth (%llu cycles)\n",
+                static_cast<unsigned long long>(table.cycles));
+    std::printf("  entries      cycles  fraction\n");
+    static const int edges[] = {0, 1, 5, 9, 17, 25, 33, 41, 49, 57, 65};
+    for (size_t band = 0; band + 1 < sizeof(edges) / sizeof(edges[0]); band++) {
+      uint64_t in_band = 0;
+      for (int value = edges[band]; value < edges[band + 1]; value++)
+        if (static_cast<size_t>(value) < table.histogram.size()) in_band += table.histogram[value];
+      char label[16];
+      if (edges[band + 1] - edges[band] == 1) std::snprintf(label, sizeof(label), "%d", edges[band]);
+      else std::snprintf(label, sizeof(label), "%d-%d", edges[band], edges[band + 1] - 1);
+      std::printf("  %-7s  %10llu  %8.4f\n", label, static_cast<unsigned long long>(in_band),
+                  table.cycles ? static_cast<double>(in_band) / static_cast<double>(table.cycles) : 0.0);
+    }
+    uint64_t over_27 = 0, over_11 = 0;
+    for (size_t value = 0; value < table.histogram.size(); value++) {
+      if (value > 27) over_27 += table.histogram[value];
+      if (value > 11) over_11 += table.histogram[value];
+    }
+    std::printf("  cycles above 27 entries %llu (%.4f), above 11 entries %llu (%.4f)\n",
+                static_cast<unsigned long long>(over_27),
+                table.cycles ? static_cast<double>(over_27) / static_cast<double>(table.cycles) : 0.0,
+                static_cast<unsigned long long>(over_11),
+                table.cycles ? static_cast<double>(over_11) / static_cast<double>(table.cycles) : 0.0);
+    std::printf("  pass: mean %.2f entries, %.2f cycles from acceptance to commit\n",
+                table.pass_cycles ? static_cast<double>(table.pass_sum) / table.pass_cycles : 0.0,
+                table.pass_commits ? static_cast<double>(table.pass_sum) / table.pass_commits : 0.0);
+    std::printf("  mean %.2f, median %llu, p99 %llu, p99.9 %llu, worst %llu (pass %d, union %d)\n",
+                table.cycles ? static_cast<double>(table.sum) / static_cast<double>(table.cycles) : 0.0,
+                static_cast<unsigned long long>(table.percentile(0.5)),
+                static_cast<unsigned long long>(table.percentile(0.99)),
+                static_cast<unsigned long long>(table.percentile(0.999)),
+                static_cast<unsigned long long>(table.worst()), table.pass_worst, table.union_worst);
+    std::printf("  pass: %.3f lane requests and %.3f commits per cycle, %.3f commits per cycle with a request in the "
+                "table; union and check: %.3f commits per cycle; %llu cycles with a lane held by a full table\n",
+                table.pass_cycles ? static_cast<double>(table.pass_requests) / table.pass_cycles : 0.0,
+                table.pass_cycles ? static_cast<double>(table.pass_commits) / table.pass_cycles : 0.0,
+                table.busy_cycles ? static_cast<double>(table.busy_commits) / table.busy_cycles : 0.0,
+                table.union_cycles ? static_cast<double>(table.union_commits) / table.union_cycles : 0.0,
+                static_cast<unsigned long long>(table.blocked));
+
+    std::printf("  estimated saving                        mean  mean after  p99.9  p99.9 after\n");
+    saving_row("k-step collapse, k known ahead", rows, [](const DecodeFigures& row) { return row.save_collapse_ideal; });
+    saving_row("k-step collapse, k found by a pass", rows, [](const DecodeFigures& row) { return row.save_collapse; });
+    saving_row("union and check behind the pass", rows, [](const DecodeFigures& row) { return row.save_overlap; });
+    saving_row("two commits per cycle", rows, [](const DecodeFigures& row) { return row.save_two_commits; });
+    saving_row("finds ready at the head", rows, [](const DecodeFigures& row) { return row.save_short_finds; });
+    saving_row("release with the last tree", rows, [](const DecodeFigures& row) { return row.save_release; });
+  }
+
+  bool pass = tally.decodes > 0 && tally.failures == 0;
+  std::printf("%s engine_profile (%d decodes, %d failing)\n", pass ? "PASS" : "FAIL", tally.decodes, tally.failures);
+  std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
+  return pass ? 0 : 1;
+}
+
 }  // namespace
+
+// Called by engine_profile_probe in every cycle under +profile
+void cq_profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
+                      int uf_count, int uf_commits, int uf_head_valid, int uf_head_ready, int peel_state,
+                      int peel_retire, int final_layers, int commit_layers) {
+  profile_cycle(graph, grow_state, pass_issuing, fills, requests, request_blocked, uf_count, uf_commits,
+                uf_head_valid, uf_head_ready, peel_state, peel_retire, final_layers, commit_layers);
+}
 
 // -----------------------------------------------------------------------------
 // Tests
@@ -833,6 +1304,31 @@ int main(int argc, char** argv) {
     std::string windows = context->commandArgsPlusMatch("sustain_windows=");
     int count = windows.empty() ? 0 : std::atoi(windows.substr(windows.find('=') + 1).c_str());
     int status = sustain_sweep(bench, distances, count);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  %llu cycles in %.0f s\n", static_cast<unsigned long long>(bench.cycle), seconds);
+    return status;
+  }
+
+  // growth schedule profile only on request, one condition per run
+  if (std::string(context->commandArgsPlusMatch("profile")).rfind("+profile", 0) == 0) {
+    const std::vector<Condition> conditions = {
+        {"0.1 %, class 0", 0.001, false, 41, 2000},
+        {"0.3 %, class 0", 0.003, false, 17170, 500},
+        {"0.3 %, random classes", 0.003, true, 17171, 500},
+    };
+    std::string only    = context->commandArgsPlusMatch("profile_condition=");
+    std::string windows = context->commandArgsPlusMatch("profile_windows=");
+    int count = windows.empty() ? 0 : std::atoi(windows.substr(windows.find('=') + 1).c_str());
+    std::vector<Condition> chosen = conditions;
+    if (!only.empty()) {
+      int index = std::atoi(only.substr(only.find('=') + 1).c_str());
+      if (index < 0 || index >= static_cast<int>(conditions.size())) {
+        std::printf("FAIL engine_profile (no condition %d)\n0 passed, 1 failed\n", index);
+        return 1;
+      }
+      chosen = {conditions[index]};
+    }
+    int status = profile_run(bench, chosen, count);
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
     std::printf("  %llu cycles in %.0f s\n", static_cast<unsigned long long>(bench.cycle), seconds);
     return status;

@@ -1,0 +1,81 @@
+// =============================================================================
+// engine_profile_probe.sv  Per-cycle engine state for the growth profile
+// =============================================================================
+
+module engine_profile_probe
+  import cq_pkg::*;
+  import cq_uf_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [GRAPHS-1:0][           3:0] grow_state,
+    input logic [GRAPHS-1:0]                 pass_issuing,
+    input logic [GRAPHS-1:0][GROW_LANES-1:0] fill_lanes,
+    input logic [GRAPHS-1:0][GROW_LANES-1:0] lane_valid,
+    input logic [GRAPHS-1:0][GROW_LANES-1:0] lane_ready,
+    input logic [GRAPHS-1:0][  UF_ENTRY_W:0] uf_count,
+    input logic [GRAPHS-1:0][UF_COUNT_W-1:0] uf_commits,
+    input logic [GRAPHS-1:0]                 uf_head_valid,
+    input logic [GRAPHS-1:0]                 uf_head_ready,
+    input logic [GRAPHS-1:0][           2:0] peel_state,
+    input logic [GRAPHS-1:0]                 peel_retire,
+    input logic [GRAPHS-1:0][   LAYER_W-1:0] final_layers,
+    input logic [GRAPHS-1:0][   LAYER_W-1:0] commit_layers
+);
+
+  import "DPI-C" function void cq_profile_cycle(
+    input int graph,
+    input int grow_state,
+    input int pass_issuing,
+    input int fills,
+    input int requests,
+    input int request_blocked,
+    input int uf_count,
+    input int uf_commits,
+    input int uf_head_valid,
+    input int uf_head_ready,
+    input int peel_state,
+    input int peel_retire,
+    input int final_layers,
+    input int commit_layers
+  );
+
+  // Calls are made only under +profile, so the regression runs without them
+  bit enabled;
+
+  initial enabled = $test$plusargs("profile");
+
+  always_ff @(posedge clk) begin
+    if (rst_n && enabled) begin
+      for (int g = 0; g < GRAPHS; g++) begin
+        cq_profile_cycle(g, int'(grow_state[g]), int'(pass_issuing[g]), $countones(fill_lanes[g]),
+                         $countones(lane_valid[g] & lane_ready[g]),
+                         int'(|lane_valid[g] && !(|lane_ready[g])), int'(uf_count[g]),
+                         int'(uf_commits[g]), int'(uf_head_valid[g]), int'(uf_head_ready[g]),
+                         int'(peel_state[g]), int'(peel_retire[g]), int'(final_layers[g]),
+                         int'(commit_layers[g]));
+      end
+    end
+  end
+
+endmodule
+
+bind engine_wrap engine_profile_probe u_profile_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grow_state({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .pass_issuing({
+      g_engine[1].u_grow.pass_remaining != '0, g_engine[0].u_grow.pass_remaining != '0
+    }),
+    .fill_lanes({g_engine[1].u_grow.result_event, g_engine[0].u_grow.result_event}),
+    .lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
+    .lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
+    .uf_count({g_engine[1].u_uf.count, g_engine[0].u_uf.count}),
+    .uf_commits({g_engine[1].u_uf.commit_count, g_engine[0].u_uf.commit_count}),
+    .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
+    .uf_head_ready({g_engine[1].u_uf.u_commit.ready, g_engine[0].u_uf.u_commit.ready}),
+    .peel_state({g_engine[1].u_peel.state, g_engine[0].u_peel.state}),
+    .peel_retire({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
+    .final_layers({g_engine[1].u_peel.final_layers_q, g_engine[0].u_peel.final_layers_q}),
+    .commit_layers({g_engine[1].u_peel.commit_layers, g_engine[0].u_peel.commit_layers})
+);
