@@ -553,3 +553,409 @@ for clearing the words. The units of peeling are listed below.
        every tree, visited marks and visit list
    * - ``cq_peel_reverse``
      - reverse pass, toggle words and correction routing
+
+6 Engine Schedule
+-----------------
+
+A decode of one graph runs through the states of ``cq_grow`` listed below.
+A growth step is one pass, one union phase and one check, and growth ends
+in a check that finds no active cluster.
+
+.. list-table:: Growth states
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Work
+   * - ``ST_LOAD``
+     - defects enter the boundary FIFO and the root table, one per cycle
+   * - ``ST_PASS``
+     - the boundary FIFO is popped, up to four vertices per cycle. Each
+       lane finds the cluster of its vertex and sends the edge tokens of the
+       vertex to the support table. The pass ends when the lanes, the
+       support table and the collectors are empty.
+   * - ``ST_UNION``
+     - fusion events leave the store, up to four per cycle, as union and
+       boundary requests
+   * - ``ST_SCAN``
+     - recovery scan after a fusion store overflow
+   * - ``ST_CHECK``
+     - waits for the last root-table responses and joined members, then
+       starts the next pass or ends growth
+
+6.1 Growth schedule profile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures in this section describe the schedule before its rework. They
+were measured by ``make profile`` (``dv/unit/engine``) on normal windows at
+d = 17 and w = 17 (34 layers, 17 commit layers) with phenomenological
+noise, and every decode was checked against the model. A probe bound into
+the testbench records the states of ``cq_grow``, ``cq_uf`` and ``cq_peel``
+in every cycle. The three conditions are 0.1 % with every weight class 0
+(2,000 windows), 0.3 % with class 0 (500 windows) and 0.3 % with random
+weight classes (500 windows, of which the first 50 are those of ``make
+sustain``). Cycles are counted from the first defect offered, defects are
+offered in every cycle and corrections are always taken.
+
+The cycles per decode are listed below as the mean and the 99.9th
+percentile (p99.9) over the windows of each condition. The union and check
+states are split by what the root table does in each of their cycles. A
+commit cycle commits at least one request, the head waits while the walk
+of the oldest request has not reached its root, and the table is empty
+while the lanes and collectors still work.
+
+.. list-table:: Cycles per decode at d = 17, w = 17 (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % mean
+     - 0.1 % p99.9
+     - 0.3 % mean
+     - 0.3 % p99.9
+     - random mean
+     - random p99.9
+   * - decode
+     - 272.5
+     - 493
+     - 659.7
+     - 1,062
+     - 1,775.9
+     - 4,103
+   * - growth
+     - 175.1
+     - 347
+     - 434.5
+     - 762
+     - 1,402.2
+     - 3,582
+   * - peeling, to peel done
+     - 97.4
+     - 194
+     - 225.2
+     - 397
+     - 373.7
+     - 719
+   * - growth steps ``G``
+     - 1.7
+     - 4
+     - 2.0
+     - 4
+     - 6.3
+     - 14
+   * - defect load
+     - 27.9
+     - 53
+     - 82.8
+     - 129
+     - 83.1
+     - 120
+   * - pass, popping
+     - 13.4
+     - 68
+     - 142.2
+     - 297
+     - 750.3
+     - 2,171
+   * - pass, after the last pop
+     - 83.8
+     - 175
+     - 102.4
+     - 200
+     - 303.7
+     - 692
+   * - union state
+     - 11.5
+     - 29
+     - 40.8
+     - 121
+     - 133.4
+     - 330
+   * - check state
+     - 32.4
+     - 73
+     - 60.3
+     - 105
+     - 126.7
+     - 284
+   * - union and check, commit
+     - 22.1
+     - 60
+     - 73.8
+     - 165
+     - 182.2
+     - 437
+   * - union and check, head walking
+     - 7.3
+     - 18
+     - 10.6
+     - 30
+     - 34.2
+     - 87
+   * - union and check, table empty
+     - 10.5
+     - 20
+     - 12.2
+     - 24
+     - 35.7
+     - 76
+   * - peel defect intake
+     - 75.9
+     - 143
+     - 217.5
+     - 392
+     - 322.3
+     - 562
+   * - last tree end to last release
+     - 4.2
+     - 5
+     - 4.9
+     - 5
+     - 4.1
+     - 5
+   * - first release to last release
+     - 51.6
+     - 157
+     - 129.9
+     - 287
+     - 191.2
+     - 539
+
+The recovery scan never ran, and a commit was held by a bank conflict in
+at most 4.0 cycles per decode on average. Growth also holds 5 to 6 cycles of
+start and one done cycle per decode. On average 11.0, 13.3 and 8.8 of the
+17 commit layers are released when the last tree of a decode ends.
+
+The cycles per growth step are listed below. The lanes take up to eight
+vertices each ahead of their work, so the pops end early and most of the
+work of a small pass falls after the last pop. Every edge that fills
+gives exactly one union or boundary request, and these commit one per
+cycle, so the commit cycles of a step equal its fills.
+
+.. list-table:: Cycles per growth step (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % mean
+     - 0.1 % worst
+     - 0.3 % mean
+     - 0.3 % worst
+     - random mean
+     - random worst
+   * - pass, popping
+     - 7.7
+     - 45
+     - 69.7
+     - 167
+     - 118.3
+     - 284
+   * - pass, after the last pop
+     - 48.1
+     - 90
+     - 50.2
+     - 79
+     - 47.9
+     - 83
+   * - union state
+     - 6.6
+     - 28
+     - 20.0
+     - 80
+     - 21.0
+     - 114
+   * - check state
+     - 16.3
+     - 37
+     - 27.6
+     - 38
+     - 19.3
+     - 45
+   * - union and check, commit
+     - 12.7
+     - 48
+     - 36.2
+     - 93
+     - 28.7
+     - 129
+   * - union and check, head walking
+     - 4.2
+     - 11
+     - 5.2
+     - 12
+     - 5.4
+     - 16
+
+A step in which no edge fills repeats the step before it, so a run of
+such steps is what a collapsed k-step pass would remove. They are rare.
+With class 0 every edge fills in one step from each active end, and even
+with random classes some edge fills in almost every step of a window this
+busy. The steps without a fill are listed below.
+
+.. list-table:: Steps in which no edge fills (make profile)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - 0.1 %
+     - 0.3 %
+     - random
+   * - steps without a fill, mean per decode
+     - 0.0
+     - 0.0
+     - 0.6
+   * - steps without a fill, worst decode
+     - 1
+     - 1
+     - 3
+   * - pass cycles in such steps, share of all pass cycles
+     - 0.1 %
+     - 0.7 %
+     - 8.9 %
+
+The root table occupancy in the cycles of growth (load to the last check)
+is listed below. Every lane holds at most eight requests, so growth never
+has more than 32 in the table, and no lane was ever held by a full table.
+
+.. list-table:: Root table entries per cycle of growth (make profile)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Entries in use
+     - 0.1 %
+     - 0.3 %
+     - random
+   * - 0
+     - 48.7 %
+     - 26.1 %
+     - 20.2 %
+   * - 1 to 4
+     - 26.3 %
+     - 41.3 %
+     - 24.7 %
+   * - 5 to 8
+     - 7.9 %
+     - 5.9 %
+     - 14.0 %
+   * - 9 to 16
+     - 10.9 %
+     - 10.6 %
+     - 20.4 %
+   * - 17 to 24
+     - 5.0 %
+     - 8.5 %
+     - 11.1 %
+   * - 25 to 32
+     - 1.2 %
+     - 7.7 %
+     - 9.6 %
+   * - 33 to 64
+     - 0
+     - 0
+     - 0
+   * - mean
+     - 3.70
+     - 6.56
+     - 9.19
+   * - p99.9
+     - 31
+     - 31
+     - 32
+   * - maximum
+     - 31
+     - 32
+     - 32
+   * - finds per pass cycle
+     - 0.51
+     - 0.70
+     - 0.89
+   * - cycles from acceptance to commit of a find in a pass
+     - 7.3
+     - 7.7
+     - 9.5
+   * - commits per union or check cycle
+     - 0.55
+     - 0.76
+     - 0.71
+
+The table does not limit the find rate of a pass. It commits 1.67, 1.14
+and 1.16 finds per pass cycle in which it holds a request, and the lanes
+offer fewer because each of them sends the edge tokens of its vertex to the
+support table one per cycle.
+
+The cycles that each planned change could save are estimated below from
+the same decodes, per decode, as a bound. A collapsed pass removes every
+step without a fill when k is known ahead, or every such step but the
+first of a run when a normal pass has to find k. Overlapping the phases
+hides the union, scan and check cycles of a step behind its pass, never
+more than the pass. Two commits per cycle halve the commit cycles, and
+finds that reach the head with their root remove the head-walking cycles.
+A release with the last tree removes the cycles from the last tree end to
+the last release. The savings overlap, so they do not add up.
+
+.. list-table:: Estimated saving per decode (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Change
+     - 0.1 % mean
+     - 0.1 % p99.9
+     - 0.3 % mean
+     - 0.3 % p99.9
+     - random mean
+     - random p99.9
+   * - none (decode cycles)
+     - 272.5
+     - 493
+     - 659.7
+     - 1,062
+     - 1,775.9
+     - 4,103
+   * - collapsed pass, k known ahead
+     - 0.1
+     - 28
+     - 1.8
+     - 0
+     - 94.7
+     - 0
+   * - collapsed pass, k found by a pass
+     - 0.0
+     - 0
+     - 0.0
+     - 0
+     - 2.6
+     - 0
+   * - union, scan and check behind the pass
+     - 39.9
+     - 91
+     - 97.1
+     - 182
+     - 256.1
+     - 610
+   * - two commits per cycle
+     - 10.8
+     - 32
+     - 36.6
+     - 63
+     - 89.6
+     - 215
+   * - finds ready at the head
+     - 7.3
+     - 18
+     - 10.6
+     - 26
+     - 34.2
+     - 82
+   * - release with the last tree
+     - 4.2
+     - 4
+     - 4.9
+     - 4
+     - 4.1
+     - 4
+
+The p99.9 column gives the fall of the 99.9th percentile of the decode
+cycles. The pass is the largest part of every decode, 36 % at 0.1 % and 59 %
+with random classes, and the cycles after the last pop (about 48 per step
+at every noise level) are its pipeline drain. Apart from the collapsed
+pass, no planned change shortens the popping part of a pass.
