@@ -878,6 +878,41 @@ has more than 32 in the table, and no lane was ever held by a full table.
      - 0.76
      - 0.71
 
+The table holds 64 requests at ``MAX_DISTANCE`` 17 and opens its ports
+while it holds at most ``UF_ENTRIES - 5``. Growth used at most 32 entries,
+so the upper half of the table was never needed. A table of 32 entries
+holds the lanes in cycles with more than 27 requests, which were 0.55 %,
+2.6 % and 3.5 % of the growth cycles. A copy of the design with 32
+entries was run with the bench of ``make profile`` on the same windows, and
+the results are listed below.
+
+.. list-table:: Root table of 32 entries against 64 (make profile bench)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Windows
+     - 64 mean
+     - 64 p99.9
+     - 32 mean
+     - 32 p99.9
+   * - 0.3 %, class 0, 500 windows
+     - 659.7
+     - 1,062
+     - 659.7
+     - 1,062
+   * - 0.3 %, random classes, first 200 windows
+     - 1,746.2
+     - 2,961
+     - 1,746.3
+     - 2,961
+
+With 32 entries the lanes were held in 148 and 717 cycles of these runs,
+and a decode took 0.1 cycle more on average with random classes. The
+throughput of the present engine therefore needs 32 entries. A table of 16
+would hold the lanes above 11 requests, in 13.5 %, 23.8 % and 35.5 % of the
+growth cycles, and was not measured. The table size must be a power of two,
+because the head and tail of the table wrap at ``UF_ENTRIES``.
+
 The table does not limit the find rate of a pass. It commits 1.67, 1.14
 and 1.16 finds per pass cycle in which it holds a request, and the lanes
 offer fewer because each of them sends the edge tokens of its vertex to the
