@@ -153,7 +153,9 @@ set. The geometry of each kind of window is listed below.
    * - epoch closure
      - 1
      - ``TOP_OPEN_CARRY``
-     - all layers The engine unit pulses ``done`` once when it has finished with the
+     - all layers
+
+The engine unit pulses ``done`` once when it has finished with the
 decode, after every request it made has completed. The next decode of a
 graph starts only after its peel is done, because peeling reads the
 support table and the root table of the decode it peels. Vertex layers are
