@@ -31,8 +31,8 @@ elab:
 test:
 	$(MAKE) -C dv test
 
-.PHONY: throughput latency accuracy reconfig
-throughput latency accuracy reconfig:
+.PHONY: throughput latency accuracy accuracy-long reconfig
+throughput latency accuracy accuracy-long reconfig:
 	$(MAKE) -C dv $@
 
 .PHONY: sustain

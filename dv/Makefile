@@ -169,7 +169,7 @@ MEAS_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 # Bound into cq_top in the measurement builds only, for the latency parts
 MEAS_PROBE := $(TB_DIR)/cq_latency_probe.sv
 
-.PHONY: throughput latency accuracy reconfig build-meas build-meas-d5 build-meas-d17 meas-model-lib
+.PHONY: throughput latency accuracy accuracy-long reconfig build-meas build-meas-d5 build-meas-d17 meas-model-lib
 
 build-meas: build-meas-d5 build-meas-d17
 
@@ -252,6 +252,20 @@ accuracy: build-meas-d17
 	$(call measure,d17,accuracy_model)
 	$(call measure,d17,accuracy_d9)
 	$(call measure,d17,accuracy_d13)
+	$(call measure,d17,accuracy_d17)
+
+# The model alone at d = 5, 9 and 13 for long enough to separate the rates at
+# 95%. Each entry of the plan is distance:runs:rounds, and the runs, with
+# seeds of their own, share ACCURACY_LONG_JOBS cores.
+ACCURACY_LONG_JOBS ?= 3
+ACCURACY_LONG_PLAN ?= 5:1:1000000 9:10:3000000 13:8:1950000
+
+accuracy-long: build-meas-d17
+	@mkdir -p $(MEAS_LOGS)
+	@{ python3 $(TB_DIR)/accuracy_long.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/accuracy_long \
+	     --jobs $(ACCURACY_LONG_JOBS) $(ACCURACY_LONG_PLAN) 2>&1; echo $$? > $(MEAS_LOGS)/accuracy_long.status; } \
+	  | tee $(MEAS_LOGS)/accuracy_long.log
+	@exit $$(cat $(MEAS_LOGS)/accuracy_long.status)
 
 # Every run goes ahead when an earlier one fails, and the target fails after
 # the last. reconfig_d17 takes about four minutes on one core.

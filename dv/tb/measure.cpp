@@ -147,31 +147,39 @@ uint8_t record_status(const SinkRecord& record) {
   return static_cast<uint8_t>((record.beats[0] & CQ_RECORD_STATUS_MASK) >> CQ_RECORD_STATUS_SHIFT);
 }
 
-// Poisson mean at which count or fewer events have the given probability
-double poisson_mean(uint64_t count, double probability) {
-  auto at_most = [count](double mean) {
-    const double largest =
-        -mean + static_cast<double>(count) * std::log(mean) - std::lgamma(static_cast<double>(count) + 1);
-    double sum = 0.0;
-    for (uint64_t i = 0; i <= count; i++) {
-      const double term = -mean + static_cast<double>(i) * std::log(mean) - std::lgamma(static_cast<double>(i) + 1);
-      sum += std::exp(term - largest);
-    }
-    return std::exp(largest) * sum;
-  };
-  double low = 1e-9;
-  double high = static_cast<double>(count) + 10.0 + 10.0 * std::sqrt(static_cast<double>(count) + 1.0);
-  for (int step = 0; step < 100; step++) {
+// Probability of at most count failures in trials, each failing with probability p
+double binomial_at_most(uint64_t count, uint64_t trials, double p) {
+  if (p <= 0.0) return 1.0;
+  if (p >= 1.0) return count >= trials ? 1.0 : 0.0;
+  const double n = static_cast<double>(trials);
+  double sum = 0.0;
+  for (uint64_t i = 0; i <= count && i <= trials; i++) {
+    const double k = static_cast<double>(i);
+    sum += std::exp(std::lgamma(n + 1) - std::lgamma(k + 1) - std::lgamma(n - k + 1) + k * std::log(p) +
+                    (n - k) * std::log1p(-p));
+  }
+  return std::min(sum, 1.0);
+}
+
+// Failure probability at which at most count failures have the given probability
+double binomial_bound(uint64_t count, uint64_t trials, double probability) {
+  double low = 0.0;
+  double high = 1.0;
+  for (int step = 0; step < 200; step++) {
     const double middle = 0.5 * (low + high);
-    if (at_most(middle) > probability) low = middle;
+    if (binomial_at_most(count, trials, middle) > probability) low = middle;
     else high = middle;
   }
   return 0.5 * (low + high);
 }
 
-// One-sided 95% bounds on a Poisson mean after count events
-double poisson_upper(uint64_t count) { return poisson_mean(count, 0.05); }
-double poisson_lower(uint64_t count) { return count == 0 ? 0.0 : poisson_mean(count - 1, 0.95); }
+// Two-sided 95% Clopper-Pearson interval on a failure probability
+double clopper_pearson_upper(uint64_t failures, uint64_t trials) {
+  return failures >= trials ? 1.0 : binomial_bound(failures, trials, 0.025);
+}
+double clopper_pearson_lower(uint64_t failures, uint64_t trials) {
+  return failures == 0 ? 0.0 : binomial_bound(failures - 1, trials, 0.975);
+}
 
 // -----------------------------------------------------------------------------
 // Throughput
@@ -397,14 +405,19 @@ void latency_d17_part2(Harness& h) { latency_d17(h, 2); }
 // -----------------------------------------------------------------------------
 // Accuracy
 // -----------------------------------------------------------------------------
+// Each patch is one trial, and the rate per round is its failure
+// probability over the rounds of a patch.
 struct Rate {
   int distance = 0;
+  uint64_t seed = 0;
   uint64_t rounds = 0;
+  uint64_t patches = 0;
   uint64_t failures = 0;
 
+  double per_patch() const { return static_cast<double>(rounds) / static_cast<double>(patches); }
   double value() const { return static_cast<double>(failures) / static_cast<double>(rounds); }
-  double upper() const { return poisson_upper(failures) / static_cast<double>(rounds); }
-  double lower() const { return poisson_lower(failures) / static_cast<double>(rounds); }
+  double upper() const { return clopper_pearson_upper(failures, patches) / per_patch(); }
+  double lower() const { return clopper_pearson_lower(failures, patches) / per_patch(); }
 };
 
 // The reference model alone, banked and fed like the DUT. A patch counts as
@@ -433,7 +446,9 @@ Rate model_rate(Harness& h, int distance, uint64_t rounds, uint64_t seed) {
 
   Rate rate;
   rate.distance = distance;
+  rate.seed = seed;
   rate.rounds = total;
+  rate.patches = total / patch_rounds;
   for (uint64_t index = 1; index <= total; index++) {
     const bool final = index % patch_rounds == 0;
     NoisyRound noisy = noise.next(final);
@@ -450,32 +465,68 @@ Rate model_rate(Harness& h, int distance, uint64_t rounds, uint64_t seed) {
       model.record_retired(cycle++);
     }
   }
-  if (static_cast<uint64_t>(judge.finals()) != total / patch_rounds) h.fail("not every readout was judged");
+  if (static_cast<uint64_t>(judge.finals()) != rate.patches) h.fail("not every readout was judged");
   return rate;
 }
 
+// CQ_ACCURACY_DISTANCES picks some of the three distances and
+// CQ_ACCURACY_SEED moves every seed, so that a long run can be split over
+// processes of their own. Their counts are combined by accuracy_long.py.
 void accuracy_model(Harness& h) {
   const int distances[3] = {5, 9, 13};
   const uint64_t rounds[3] = {setting("CQ_ACCURACY_ROUNDS_D5", 300000), setting("CQ_ACCURACY_ROUNDS_D9", 3000000),
                               setting("CQ_ACCURACY_ROUNDS_D13", 4000000)};
-  Rate rates[3];
-  for (int i = 0; i < 3; i++) {
-    const auto begin = std::chrono::steady_clock::now();
-    rates[i] = model_rate(h, distances[i], rounds[i], 900 + static_cast<uint64_t>(distances[i]));
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    std::printf("failure rate d = %d: %.3g per round, %llu failures in %llu rounds, 95%% bounds %.3g to %.3g (%.0f s)\n",
-                distances[i], rates[i].value(), static_cast<unsigned long long>(rates[i].failures),
-                static_cast<unsigned long long>(rates[i].rounds), rates[i].lower(), rates[i].upper(), seconds);
-    std::fflush(stdout);
+  const uint64_t seed_base = setting("CQ_ACCURACY_SEED", 900);
+  std::set<int> selected;
+  if (const char* text = std::getenv("CQ_ACCURACY_DISTANCES")) {
+    std::string list = text;
+    for (char& c : list) c = c == ',' ? ' ' : c;
+    size_t at = 0;
+    while (at < list.size()) {
+      size_t used = 0;
+      const int distance = std::stoi(list.substr(at), &used);
+      if (distance != 5 && distance != 9 && distance != 13) h.fail("CQ_ACCURACY_DISTANCES holds " + list);
+      selected.insert(distance);
+      at += used;
+      while (at < list.size() && list[at] == ' ') at++;
+    }
+    if (selected.empty()) h.fail("CQ_ACCURACY_DISTANCES is empty");
+  } else {
+    selected = {5, 9, 13};
   }
+
+  std::vector<Rate> rates;
+  for (int i = 0; i < 3; i++) {
+    if (!selected.count(distances[i])) continue;
+    const auto begin = std::chrono::steady_clock::now();
+    const Rate rate = model_rate(h, distances[i], rounds[i], seed_base + static_cast<uint64_t>(distances[i]));
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    if (rate.failures == 0) {
+      std::printf("failure rate d = %d: no failure in %llu rounds (%llu patches), below %.3g at 95%%, seed %llu "
+                  "(%.0f s)\n",
+                  rate.distance, static_cast<unsigned long long>(rate.rounds),
+                  static_cast<unsigned long long>(rate.patches), rate.upper(),
+                  static_cast<unsigned long long>(rate.seed), seconds);
+    } else {
+      std::printf("failure rate d = %d: %.3g per round, %llu failure%s in %llu rounds (%llu patches), 95%% interval "
+                  "%.3g to %.3g, seed %llu (%.0f s)\n",
+                  rate.distance, rate.value(), static_cast<unsigned long long>(rate.failures),
+                  rate.failures == 1 ? "" : "s",
+                  static_cast<unsigned long long>(rate.rounds), static_cast<unsigned long long>(rate.patches),
+                  rate.lower(), rate.upper(), static_cast<unsigned long long>(rate.seed), seconds);
+    }
+    std::fflush(stdout);
+    rates.push_back(rate);
+  }
+  if (rates.size() < 2) return;
 
   // A fall is shown when the upper bound of the larger patch lies below the
   // lower bound of the smaller one, and a rise the other way round
   std::string verdict;
-  bool shown = true;
+  bool shown = rates.size() == 3;
   bool risen = false;
-  for (int i = 0; i + 1 < 3; i++) {
-    std::string step = std::to_string(distances[i]) + " to " + std::to_string(distances[i + 1]) + " ";
+  for (size_t i = 0; i + 1 < rates.size(); i++) {
+    std::string step = std::to_string(rates[i].distance) + " to " + std::to_string(rates[i + 1].distance) + " ";
     if (rates[i + 1].upper() < rates[i].lower()) {
       step += "falls";
     } else if (rates[i + 1].lower() > rates[i].upper()) {
@@ -493,7 +544,7 @@ void accuracy_model(Harness& h) {
 
 // Short full-size RTL run at one distance, bit-exact with the model. Rounds
 // the DUT drops are declared from its records and counted.
-void rtl_accuracy(Harness& h, int distance) {
+void rtl_accuracy(Harness& h, int distance, uint64_t default_rounds) {
   start(h);
   allow_drops(h);
   h.sink.set_stall(0.1);
@@ -505,22 +556,27 @@ void rtl_accuracy(Harness& h, int distance) {
 
   uint32_t round = 1;
   arm_bank(h, h.default_bank(distance, distance), round);
-  const uint64_t rounds = setting("CQ_RTL_ACCURACY_ROUNDS", 60 * static_cast<uint64_t>(distance));
+  const uint64_t rounds = setting("CQ_RTL_ACCURACY_ROUNDS", default_rounds);
   const uint64_t patch_rounds = 4 * static_cast<uint64_t>(distance);
   for (uint64_t sent = 1; sent <= rounds || (sent - 1) % patch_rounds != 0; sent++) {
     h.send_noisy(noise, round++, sent % patch_rounds == 0);
     keep_fed(h);
   }
   h.drain(400000);
-  std::printf("rtl run d = %d: %llu records bit-exact with the model, %llu rounds dropped, %d logical failures "
-              "over %d readouts\n",
-              distance, static_cast<unsigned long long>(h.scoreboard.compared()),
+  std::printf("rtl run d = %d: %llu rounds sent, %llu records bit-exact with the model, %llu rounds dropped, %d "
+              "logical failures over %d readouts, %d readouts not judged\n",
+              distance, static_cast<unsigned long long>(round - 1),
+              static_cast<unsigned long long>(h.scoreboard.compared()),
               static_cast<unsigned long long>(h.scoreboard.holes()), h.judge.failures(0) + h.judge.failures(1),
-              h.judge.finals());
+              h.judge.finals(), h.judge.unjudged());
+  if (h.judge.finals() == 0) h.fail("no readout was judged");
 }
 
-void accuracy_d9(Harness& h) { rtl_accuracy(h, 9); }
-void accuracy_d13(Harness& h) { rtl_accuracy(h, 13); }
+void accuracy_d9(Harness& h) { rtl_accuracy(h, 9, 540); }
+void accuracy_d13(Harness& h) { rtl_accuracy(h, 13, 780); }
+
+// At least 2,000 rounds, in whole patches of 68
+void accuracy_d17(Harness& h) { rtl_accuracy(h, 17, 2040); }
 
 // -----------------------------------------------------------------------------
 // Reconfiguration
@@ -865,6 +921,7 @@ const std::vector<TestCase>& measurement_list() {
       {"accuracy_model",    17, 202, 1000,          accuracy_model},
       {"accuracy_d9",       17, 203, 2000000,       accuracy_d9},
       {"accuracy_d13",      17, 204, 2000000,       accuracy_d13},
+      {"accuracy_d17",      17, 209, 4000000,       accuracy_d17},
       {"window_sweep_d5",   5,  205, 20000000,      window_sweep_d5},
       {"reconfig_d5",       5,  206, 40000000,      reconfig_d5},
       {"reconfig_d17",      17, 208, 4000000000ULL, reconfig_d17},
