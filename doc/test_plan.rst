@@ -355,10 +355,11 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - 99.9th percentile at most 600 cycles
      - ``latency``
    * - Accuracy
-     - 0.3% noise at d = 5, 9 and 13 on the model, RTL runs bit-exact with
-       it
-     - logical failure rate per round falls with distance
-     - ``accuracy``
+     - 0.3% noise at d = 5, 9 and 13 on the model, RTL runs at d = 9, 13
+       and 17 bit-exact with it
+     - logical failure rate per round falls with distance, shown at 95%
+       confidence
+     - ``accuracy``, ``accuracy-long``
    * - Reconfiguration
      - 200 random activations under traffic at d = 3 and 5
        (``reconfig_d5``), and 200 at every odd distance from 3 to 17 with
@@ -413,6 +414,96 @@ distance, the rejections by reason, the disarms, final readouts and records,
 and the records over the bound with the worst stall. It takes about four
 minutes and runs outside CI. The number of activations can be changed with
 ``CQ_RECONFIG_D17_CHANGES``.
+
+The accuracy runs feed the reference model with the noise generator at 0.3%
+on data and measurements, with no design in the loop. Each patch runs 10d
+rounds and ends with a final readout, and it fails when the cut parity of
+either frame differs from the true error. The rate per round is the failure
+count over the rounds. Its 95% interval is the two-sided Clopper-Pearson
+interval on the failure probability of a patch, divided by the 10d rounds of
+a patch. A fall from one distance to the next is shown when the upper bound
+of the larger distance lies below the lower bound of the smaller one.
+
+``make accuracy`` runs the model for 300,000, 3,000,000 and 4,000,000 rounds
+at d = 5, 9 and 13 in one process (``CQ_ACCURACY_ROUNDS_D5``, ``_D9`` and
+``_D13``). It then runs ``accuracy_d9``, ``accuracy_d13`` and
+``accuracy_d17`` on the measurement build of ``MAX_DISTANCE`` 17. These arm
+a bank of window d and send 540, 780 and 2,040 rounds in patches of 4d
+rounds, with TREADY low in 10% of cycles. Every record is compared bit for
+bit with the model in the same run, and the logical failures are judged from
+the true error.
+
+``make accuracy-long`` runs the model alone, split into runs with seeds of
+their own that share three cores (``ACCURACY_LONG_JOBS``). The plan
+``ACCURACY_LONG_PLAN`` gives each distance as distance:runs:rounds, by
+default ``5:1:1000000 9:10:3000000 13:8:1950000``. The counts of a distance
+are summed before its interval is taken. The target fails when a run does
+not pass or prints no count. The default plan took 4,817 s on three cores of
+a shared machine, so it runs outside CI.
+
+The model figures of this revision are listed below. The fall from d = 5 to
+9 is shown. The rate at d = 13 is lower than at d = 9, but the intervals
+overlap, so the fall from 9 to 13 is not shown at 95% confidence. At the
+measured rates it needs about 4e7 rounds at d = 9 and 3e7 at d = 13
+(``ACCURACY_LONG_PLAN="5:1:1000000 9:14:3000000 13:16:1950000"``), about
+two hours on three cores.
+
+.. list-table:: Model accuracy at 0.3% noise
+   :header-rows: 1
+   :widths: 12 18 12 20 24 14
+
+   * - Distance
+     - Rounds
+     - Failures
+     - Rate per round
+     - 95% interval
+     - Make target
+   * - 5
+     - 1,000,000
+     - 134
+     - 1.34e-4
+     - 1.12e-4 to 1.59e-4
+     - ``accuracy-long``
+   * - 9
+     - 30,000,600
+     - 15
+     - 5.0e-7
+     - 2.80e-7 to 8.25e-7
+     - ``accuracy-long``
+   * - 13
+     - 15,600,000
+     - 1
+     - 6.4e-8
+     - 1.6e-9 to 3.57e-7
+     - ``accuracy-long``
+
+The RTL runs of this revision are listed below. They were started one by one
+with the build and flags of ``make accuracy``.
+
+.. list-table:: RTL accuracy runs at 0.3% noise
+   :header-rows: 1
+   :widths: 12 16 30 28 14
+
+   * - Distance
+     - Rounds
+     - Records bit-exact with the model
+     - Logical failures
+     - Make target
+   * - 9
+     - 540
+     - 540, none dropped
+     - 0 in 15 readouts
+     - ``accuracy``
+   * - 13
+     - 780
+     - 780, none dropped
+     - 0 in 15 readouts
+     - ``accuracy``
+   * - 17
+     - 2,040
+     - 2,040, none dropped
+     - 0 in 30 readouts
+     - ``accuracy``
 
 4 Cover Points
 --------------
