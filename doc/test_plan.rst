@@ -477,8 +477,8 @@ two hours on three cores.
      - 1.6e-9 to 3.57e-7
      - ``accuracy-long``
 
-The RTL runs of this revision are listed below. They were started one by one
-with the build and flags of ``make accuracy``.
+The RTL runs of this revision, measured by ``make accuracy``, are listed
+below.
 
 .. list-table:: RTL accuracy runs at 0.3% noise
    :header-rows: 1
