@@ -258,12 +258,15 @@ accuracy: build-meas-d17
 # 95%. Each entry of the plan is distance:runs:rounds, and the runs, with
 # seeds of their own, share ACCURACY_LONG_JOBS cores.
 ACCURACY_LONG_JOBS ?= 3
-ACCURACY_LONG_PLAN ?= 5:1:1000000 9:10:3000000 13:8:1950000
+ACCURACY_LONG_PLAN ?= 5:1:1000000 9:14:3000000 13:16:1950000
+
+# Set to 1 to count the chunk logs that an earlier run of the same plan left
+ACCURACY_LONG_RESUME ?= 0
 
 accuracy-long: build-meas-d17
 	@mkdir -p $(MEAS_LOGS)
 	@{ python3 $(TB_DIR)/accuracy_long.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/accuracy_long \
-	     --jobs $(ACCURACY_LONG_JOBS) $(ACCURACY_LONG_PLAN) 2>&1; echo $$? > $(MEAS_LOGS)/accuracy_long.status; } \
+	     --jobs $(ACCURACY_LONG_JOBS) $(if $(filter 1,$(ACCURACY_LONG_RESUME)),--resume) $(ACCURACY_LONG_PLAN) 2>&1; echo $$? > $(MEAS_LOGS)/accuracy_long.status; } \
 	  | tee $(MEAS_LOGS)/accuracy_long.log
 	@exit $$(cat $(MEAS_LOGS)/accuracy_long.status)
 

@@ -79,8 +79,25 @@ def parse_plan(words):
     return plan
 
 
+def chunk_name(distance, index):
+    return f"accuracy_long_d{distance}_run{index}"
+
+
+# A chunk log kept from an earlier run is used again only when it ended with
+# its PASS line for the same distance, seed and length
+def reuse(logs, distance, index, rounds):
+    path = os.path.join(logs, chunk_name(distance, index) + ".log")
+    if not os.path.exists(path):
+        return None
+    job = {"name": chunk_name(distance, index), "distance": distance, "path": path, "returncode": 0}
+    result, _ = read_counts(job)
+    if result is None or result["seed"] != SEED_BASE + SEED_STEP * index + distance or result["rounds"] != rounds:
+        return None
+    return result
+
+
 def start(binary, logs, distance, index, rounds):
-    name = f"accuracy_long_d{distance}_run{index}"
+    name = chunk_name(distance, index)
     environment = dict(os.environ)
     environment["CQ_ACCURACY_DISTANCES"] = str(distance)
     environment[f"CQ_ACCURACY_ROUNDS_D{distance}"] = str(rounds)
@@ -103,8 +120,8 @@ def read_counts(job):
             if not match:
                 return None, f"unparsed line: {line}"
             found.append(match)
-    if job["process"].returncode != 0 or "PASS accuracy_model" not in "\n".join(lines):
-        return None, f"exit status {job['process'].returncode}, no PASS line"
+    if job["returncode"] != 0 or "PASS accuracy_model" not in "\n".join(lines):
+        return None, f"exit status {job['returncode']}, no PASS line"
     if len(found) != 1 or int(found[0].group(1)) != job["distance"]:
         return None, f"{len(found)} rate lines, expected one for d = {job['distance']}"
     match = found[0]
@@ -121,6 +138,8 @@ def main():
     parser.add_argument("--binary", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--resume", action="store_true",
+                        help="count finished chunk logs of the same plan instead of running them again")
     parser.add_argument("plan", nargs="+", help="distance:runs:rounds, one per distance")
     arguments = parser.parse_args()
 
@@ -131,6 +150,15 @@ def main():
     running = []
     counts = {distance: [] for distance in DISTANCES}
     errors = []
+
+    if arguments.resume:
+        for run in list(waiting):
+            result = reuse(arguments.logs, *run)
+            if result is not None:
+                waiting.remove(run)
+                counts[run[0]].append(result)
+                print(f"{chunk_name(run[0], run[1])}: {plural(result['failures'], 'failure')} in {result['rounds']} "
+                      f"rounds, seed {result['seed']}, {result['seconds']} s (kept from an earlier run)", flush=True)
 
     # at most --jobs processes at once, longest distance first
     waiting.sort(key=lambda run: (-run[0], run[1]))
@@ -143,6 +171,7 @@ def main():
                 continue
             running.remove(job)
             job["log"].close()
+            job["returncode"] = job["process"].returncode
             result, error = read_counts(job)
             elapsed = time.time() - begin
             if result is None:
