@@ -83,6 +83,22 @@ has flat ports.
      - 1
      - record header, AXI4-Stream output, retirement
 
+``cq_ingress`` is built from three modules, listed below. The first holds
+the packet context, and the other two follow its accept decision.
+
+.. list-table:: Modules of cq_ingress
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``cq_ingress``
+     - beat count, sequence classification, arm check, accept or drop,
+       pool allocation, new descriptor, status pulses
+   * - ``cq_ingress_events``
+     - events of each beat against the reference round, event pool
+   * - ``cq_ingress_queue``
+     - run merging, descriptor RAM, queue head, TREADY from the occupancy
+
 3 Internal Boundaries
 ---------------------
 

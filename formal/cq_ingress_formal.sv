@@ -151,8 +151,8 @@ module cq_ingress_formal
   logic               queued_switch;
   logic               queued_first;
 
-  assign queued        = u_ingress.push_valid;
-  assign queued_desc   = u_ingress.push_data;
+  assign queued        = u_ingress.u_queue.push_valid;
+  assign queued_desc   = u_ingress.u_queue.push_data;
   assign queued_switch = (queued_desc.epoch != queued_epoch) || (queued_desc.bank != queued_bank);
   assign queued_first  = queued_desc.flags[STATUS_TRANSITION] || queued_desc.hole;
 

@@ -41,6 +41,8 @@ cq_fifo.sv
 cq_sram_pkg.sv
 cq_sram_2p.sv
 cq_ingress.sv
+cq_ingress_events.sv
+cq_ingress_queue.sv
 cq_ingress_formal.sv
 
 [files]
@@ -53,4 +55,6 @@ cq_ingress_formal.sv
 ../rtl/common/cq_sram_pkg.sv
 ../rtl/common/cq_sram_2p.sv
 ../rtl/units/cq_ingress.sv
+../rtl/units/cq_ingress_events.sv
+../rtl/units/cq_ingress_queue.sv
 cq_ingress_formal.sv

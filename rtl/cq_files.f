@@ -35,6 +35,8 @@ rtl/units/cq_grow_queue.sv
 rtl/units/cq_grow_support.sv
 rtl/units/cq_grow_wide_queue.sv
 rtl/units/cq_ingress.sv
+rtl/units/cq_ingress_events.sv
+rtl/units/cq_ingress_queue.sv
 rtl/units/cq_peel.sv
 rtl/units/cq_peel_tree.sv
 rtl/units/cq_peel_reverse.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// cq_ingress.sv  Round reassembly, sequence checks, event pool, descriptors
+// cq_ingress.sv  Round reassembly, sequence checks and acceptance
 // =============================================================================
 
 module cq_ingress
@@ -22,26 +22,15 @@ module cq_ingress
 
   localparam int BeatCountW = $clog2(PACKET_BEATS + 1);
   localparam int WordW = $clog2(PACKET_BEATS);
-  localparam int PoolWords = POOL_DEPTH << WordW;
-  localparam int PoolAddressW = POOL_W + WordW;
   localparam int PoolCountW = $clog2(POOL_DEPTH + 1);
-  localparam int GroupW = STAB_BEATS * BEAT_W;
-  localparam int DescW = $bits(cq_desc_t);
-  localparam int DescAddressW = $clog2(DESC_DEPTH);
   localparam int OccupancyW = $clog2(DESC_DEPTH + 1);
   localparam int PrefetchDepth = SRAM_LATENCY + 2;
   localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int InflightW = $clog2(SRAM_LATENCY + 1);
 
-  localparam logic [HOLE_COUNT_W-1:0] RunLimit = '1;
-
   if (PACKET_BEATS < 2) begin : g_beats_guard
     $error("acceptance timing assumes packets of two beats or more");
   end
-
-  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0] packet_bits_t;
-  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0][ROW_W-1:0] packet_rows_t;
-  typedef logic [PACKET_BEATS-1:0][BEAT_W-1:0][KIDX_W-1:0] packet_ks_t;
 
   typedef enum logic [2:0] {
     SEQ_FIRST   = 3'd0,
@@ -51,56 +40,6 @@ module cq_ingress
     SEQ_STALE   = 3'd4,
     SEQ_JUMP    = 3'd5
   } sequence_e;
-
-  // ===========================================================================
-  // Packet position tables
-  // ===========================================================================
-
-  function automatic int group_word(int beat);
-    return (beat < STAB_BEATS) ? beat : beat - STAB_BEATS;
-  endfunction
-
-  function automatic packet_bits_t position_exists();
-    packet_bits_t table_value = '0;
-    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
-      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
-        table_value[beat][bit_index] = (group_word(beat) * BEAT_W + bit_index) < STAB_MAX;
-      end
-    end
-    return table_value;
-  endfunction
-
-  function automatic packet_rows_t position_rows();
-    packet_rows_t table_value = '0;
-    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
-      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
-        int position = group_word(beat) * BEAT_W + bit_index;
-        if (position < STAB_MAX) begin
-          table_value[beat][bit_index] = (beat < STAB_BEATS) ? X_ROW_OF_POS[position] :
-              Z_ROW_OF_POS[position];
-        end
-      end
-    end
-    return table_value;
-  endfunction
-
-  function automatic packet_ks_t position_ks();
-    packet_ks_t table_value = '0;
-    for (int beat = 0; beat < PACKET_BEATS; beat++) begin
-      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
-        int position = group_word(beat) * BEAT_W + bit_index;
-        if (position < STAB_MAX) begin
-          table_value[beat][bit_index] = (beat < STAB_BEATS) ? X_K_OF_POS[position] :
-              Z_K_OF_POS[position];
-        end
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam packet_bits_t PositionExists = position_exists();
-  localparam packet_rows_t PositionRow = position_rows();
-  localparam packet_ks_t PositionK = position_ks();
 
   // Round a at or after round b in serial-number order
   function automatic logic at_or_after(input logic [ROUND_W-1:0] a, input logic [ROUND_W-1:0] b);
@@ -112,7 +51,6 @@ module cq_ingress
   // ===========================================================================
   // Input handshake and beat position
   // ===========================================================================
-  logic [OccupancyW-1:0] occupancy;
   logic                  ready_q;
   logic [BeatCountW-1:0] beat_count;
   logic                  beat_fire;
@@ -433,310 +371,57 @@ module cq_ingress
   assign status_if.backpressure = backpressure_pulse;
 
   // ===========================================================================
-  // Event stage
+  // Event extraction and pool
   // ===========================================================================
-  logic              stage_valid;
-  logic [ WordW-1:0] stage_index;
-  logic [BEAT_W-1:0] stage_data;
-  logic              stage_store;
-  logic              stage_clear;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= 1'b0;
-      stage_store <= 1'b0;
-      stage_clear <= 1'b0;
-    end else begin
-      stage_valid <= beat_fire && (beat_count < BeatCountW'(PACKET_BEATS));
-      stage_store <= store_now;
-      stage_clear <= accept_now && packet_final;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_fire) begin
-      stage_index <= WordW'(beat_count);
-      stage_data  <= s_axis_tdata;
-    end
-  end
-
-  // Presence and reference-valid mask of the beat
-  logic         [DIST_W-1:0]               round_distance;
-  logic         [GRAPHS-1:0][STAB_MAX-1:0] valid_mask;
-  packet_bits_t                            valid_words;
-  cq_graph_e                               stage_graph;
-  logic         [BEAT_W-1:0]               present;
-  logic         [BEAT_W-1:0]               raw_present;
-  logic         [BEAT_W-1:0]               transition_mask;
-  logic         [BEAT_W-1:0]               event_word;
-  packet_bits_t                            staging;
-  packet_bits_t                            reference;
+  logic [DIST_W-1:0]               round_distance;
+  logic [GRAPHS-1:0][STAB_MAX-1:0] valid_mask;
 
   assign round_distance = bank_if.bank[packet_bank].distance;
   assign valid_mask     = packet_prep ? bank_if.bank[packet_bank].valid_prep :
       bank_if.bank[packet_bank].valid_activation;
-  assign valid_words = packet_bits_t'({GroupW'(valid_mask[GRAPH_Z]), GroupW'(valid_mask[GRAPH_X])});
-  assign stage_graph = (stage_index < WordW'(STAB_BEATS)) ? GRAPH_X : GRAPH_Z;
 
-  always_comb begin
-    for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
-      present[bit_index] = PositionExists[stage_index][bit_index] && stab_present(
-        stage_graph,
-        round_distance,
-        PositionRow[stage_index][bit_index],
-        PositionK[stage_index][bit_index]
-      );
-    end
-  end
-
-  assign raw_present     = stage_data & present;
-  assign transition_mask = packet_transition ? valid_words[stage_index] : '1;
-  assign event_word      = (stage_data ^ reference[stage_index]) & present & transition_mask;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid) begin
-      staging[stage_index] <= raw_present;
-    end
-  end
-
-  // A stored round hands its raw bits to the reference as its last beat
-  // leaves this stage, which is before the next first beat arrives here.
-  always_ff @(posedge clk) begin
-    if (!rst_n || stage_clear) begin
-      reference <= '0;
-    end else if (stage_store) begin
-      for (int beat = 0; beat < PACKET_BEATS; beat++) begin
-        reference[beat] <= (WordW'(beat) == stage_index) ? raw_present : staging[beat];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Event pool
-  // ===========================================================================
-  logic                    pool_write_enable;
-  logic [PoolAddressW-1:0] pool_write_address;
-  logic [      BEAT_W-1:0] pool_write_data;
-  logic [PoolAddressW-1:0] pool_read_address;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pool_write_enable <= 1'b0;
-    end else begin
-      pool_write_enable <= stage_valid && !packet_full;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid) begin
-      pool_write_address <= {packet_slot, stage_index};
-      pool_write_data    <= event_word;
-    end
-  end
-
-  // Slots are padded to a power of two in words so the read address needs
-  // no arithmetic in front of the RAM. Upper word bits are never used.
-  assign pool_read_address = {desc_if.read_slot, desc_if.read_word[WordW-1:0]};
-
-  cq_sram_2p #(
-      .WORDS(PoolWords),
-      .WIDTH(BEAT_W)
-  ) u_pool (
-      .clk          (clk),
-      .read_enable  (desc_if.read_enable),
-      .read_address (pool_read_address),
-      .read_data    (desc_if.read_data),
-      .write_enable (pool_write_enable),
-      .write_address(pool_write_address),
-      .write_data   (pool_write_data)
+  cq_ingress_events #(
+      .BEAT_COUNT_W(BeatCountW),
+      .WORD_W      (WordW)
+  ) u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .beat_fire        (beat_fire),
+      .beat_count       (beat_count),
+      .beat_data        (s_axis_tdata),
+      .store_now        (store_now),
+      .accept_now       (accept_now),
+      .packet_final     (packet_final),
+      .packet_transition(packet_transition),
+      .packet_full      (packet_full),
+      .packet_slot      (packet_slot),
+      .round_distance   (round_distance),
+      .valid_mask       (valid_mask),
+      .read_enable      (desc_if.read_enable),
+      .read_slot        (desc_if.read_slot),
+      .read_word        (desc_if.read_word[WordW-1:0]),
+      .read_data        (desc_if.read_data)
   );
 
   // ===========================================================================
-  // Descriptor tail
+  // Descriptor queue
   // ===========================================================================
-  cq_desc_t tail;
-  logic     tail_valid;
-  logic     tail_open;
-  logic     join_run;
-  logic     replace_tail;
-  logic     flush_tail;
-  logic     queue_pop;
-
-  assign queue_pop = desc_if.valid && desc_if.ready;
-  assign join_run = entry_valid && entry_join && tail_valid && tail_open;
-  assign replace_tail = entry_valid && !join_run;
-
-  // An open run leaves at once when it is the only entry, so the window
-  // never waits on it.
-  assign flush_tail = tail_valid && !join_run &&
-      (replace_tail || !tail_open || (occupancy == OccupancyW'(1)));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_valid <= 1'b0;
-      tail_open  <= 1'b0;
-    end else if (replace_tail) begin
-      tail_valid <= 1'b1;
-      tail_open  <= entry_open;
-    end else if (join_run) begin
-      tail_open <= (tail.hole_count + 1'b1) != RunLimit;
-    end else if (flush_tail) begin
-      tail_valid <= 1'b0;
-      tail_open  <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (replace_tail) begin
-      tail <= entry;
-    end else if (join_run) begin
-      tail.hole_count <= tail.hole_count + 1'b1;
-      tail.stamp      <= entry.stamp;
-    end
-  end
-
-  logic [OccupancyW-1:0] occupancy_next;
-
-  always_comb begin
-    occupancy_next = occupancy;
-    if (replace_tail && !queue_pop) begin
-      occupancy_next = occupancy + 1'b1;
-    end else if (queue_pop && !replace_tail) begin
-      occupancy_next = occupancy - 1'b1;
-    end
-  end
-
-  // TREADY is decided from the next occupancy so that it leaves a flop, and
-  // it is therefore low in the first cycle after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occupancy <= '0;
-      ready_q   <= 1'b0;
-    end else begin
-      occupancy <= occupancy_next;
-      ready_q   <= (occupancy_next < OccupancyW'(DESC_DEPTH));
-    end
-  end
-
-  // ===========================================================================
-  // Descriptor RAM
-  // ===========================================================================
-  logic                          push_valid;
-  cq_desc_t                      push_data;
-  logic     [  DescAddressW-1:0] write_pointer;
-  logic     [  DescAddressW-1:0] read_pointer;
-  logic     [    OccupancyW-1:0] stored_count;
-  logic                          read_issue;
-  logic     [  SRAM_LATENCY-1:0] read_pipe;
-  logic     [     InflightW-1:0] inflight;
-  logic     [         DescW-1:0] read_word;
-  // Only the checker reads this. The read credit keeps the head FIFO from
-  // overflowing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          prefetch_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [PrefetchCountW-1:0] prefetch_count;
-  logic     [         DescW-1:0] head_word;
-  logic     [    OccupancyW-1:0] stored_next;
-  logic     [     InflightW-1:0] inflight_next;
-  logic     [PrefetchCountW-1:0] prefetch_next;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      push_valid <= 1'b0;
-    end else begin
-      push_valid <= flush_tail;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_tail) begin
-      push_data <= tail;
-    end
-  end
-
-  // Next-cycle counts
-  always_comb begin
-    stored_next = stored_count;
-    if (push_valid && !read_issue) begin
-      stored_next = stored_count + 1'b1;
-    end else if (read_issue && !push_valid) begin
-      stored_next = stored_count - 1'b1;
-    end
-
-    inflight_next = inflight;
-    if (read_issue && !read_pipe[SRAM_LATENCY-1]) begin
-      inflight_next = inflight + 1'b1;
-    end else if (read_pipe[SRAM_LATENCY-1] && !read_issue) begin
-      inflight_next = inflight - 1'b1;
-    end
-
-    prefetch_next = prefetch_count;
-    if (read_pipe[SRAM_LATENCY-1] && !queue_pop) begin
-      prefetch_next = prefetch_count + 1'b1;
-    end else if (queue_pop && !read_pipe[SRAM_LATENCY-1]) begin
-      prefetch_next = prefetch_count - 1'b1;
-    end
-  end
-
-  // The read enable of the RAM is a flop, loaded with the issue decision of
-  // the next cycle from the next counts. It issues in the same cycles as a
-  // decision taken from the current counts would.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_pointer <= '0;
-      read_pointer  <= '0;
-      stored_count  <= '0;
-      read_pipe     <= '0;
-      inflight      <= '0;
-      read_issue    <= 1'b0;
-    end else begin
-      if (push_valid) begin
-        write_pointer <= (write_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 :
-            write_pointer + 1'b1;
-      end
-      if (read_issue) begin
-        read_pointer <= (read_pointer == DescAddressW'(DESC_DEPTH - 1)) ? '0 : read_pointer + 1'b1;
-      end
-      stored_count <= stored_next;
-      read_pipe <= {read_pipe[SRAM_LATENCY-2:0], read_issue};
-      inflight <= inflight_next;
-      read_issue   <= (stored_next != '0) &&
-          ((PrefetchCountW'(inflight_next) + prefetch_next) < PrefetchCountW'(PrefetchDepth));
-    end
-  end
-
-  cq_sram_2p #(
-      .WORDS(DESC_DEPTH),
-      .WIDTH(DescW)
-  ) u_descriptors (
-      .clk          (clk),
-      .read_enable  (read_issue),
-      .read_address (read_pointer),
-      .read_data    (read_word),
-      .write_enable (push_valid),
-      .write_address(write_pointer),
-      .write_data   (push_data)
+  cq_ingress_queue #(
+      .OCCUPANCY_W     (OccupancyW),
+      .PREFETCH_DEPTH  (PrefetchDepth),
+      .PREFETCH_COUNT_W(PrefetchCountW),
+      .INFLIGHT_W      (InflightW)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .entry_valid(entry_valid),
+      .entry      (entry),
+      .entry_open (entry_open),
+      .entry_join (entry_join),
+      .ready      (ready_q),
+      .desc_valid (desc_if.valid),
+      .desc_ready (desc_if.ready),
+      .desc       (desc_if.desc)
   );
-
-  // ===========================================================================
-  // Queue head
-  // ===========================================================================
-  cq_fifo #(
-      .WIDTH(DescW),
-      .DEPTH(PrefetchDepth)
-  ) u_head (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(read_pipe[SRAM_LATENCY-1]),
-      .push_ready(prefetch_ready),
-      .push_data (read_word),
-      .pop_valid (desc_if.valid),
-      .pop_ready (desc_if.ready),
-      .pop_data  (head_word),
-      .count     (prefetch_count)
-  );
-
-  assign desc_if.desc = cq_desc_t'(head_word);
 
 endmodule
