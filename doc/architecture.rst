@@ -565,7 +565,10 @@ for clearing the words. The units of peeling are listed below.
    * - ``cq_peel``
      - defect intake, handled check, slots, release count, output queues
    * - ``cq_peel_tree``
-     - expansion, support-table lookups, appends and defect-bit finds of
-       every tree, visited marks and visit list
+     - tree slots, expansion, appends and defect-bit finds of every tree
+   * - ``cq_peel_lookup``
+     - support-table lookups and edge tokens of the expanded vertices
+   * - ``cq_peel_marks``
+     - visited marks with their generation and scrub, visit list
    * - ``cq_peel_reverse``
      - reverse pass, toggle words and correction routing

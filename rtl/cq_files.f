@@ -4,6 +4,7 @@
 rtl/cq_pkg.sv
 rtl/units/cq_uf_pkg.sv
 rtl/units/cq_grow_pkg.sv
+rtl/units/cq_peel_pkg.sv
 rtl/if/cq_bank_if.sv
 rtl/if/cq_arm_if.sv
 rtl/if/cq_desc_if.sv
@@ -39,6 +40,8 @@ rtl/units/cq_ingress_events.sv
 rtl/units/cq_ingress_queue.sv
 rtl/units/cq_peel.sv
 rtl/units/cq_peel_tree.sv
+rtl/units/cq_peel_lookup.sv
+rtl/units/cq_peel_marks.sv
 rtl/units/cq_peel_reverse.sv
 rtl/units/cq_status.sv
 rtl/units/cq_uf.sv

@@ -4,6 +4,7 @@
 
 module cq_peel_tree
   import cq_pkg::*;
+  import cq_peel_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -67,63 +68,19 @@ module cq_peel_tree
   // Local types and sizes
   // ===========================================================================
 
-  // Visited marks are valid when their tag equals the decode generation. The
-  // scrub rewrites every mark between decodes within LapLimit decodes.
-  localparam int GenWidth = 8;
-  localparam int LapLimit = 2 ** (GenWidth - 1) - 1;
-  localparam int MarkBanks = 4;
-  localparam int MarkBankWidth = $clog2(MarkBanks);
-  localparam int MarkWords = (VERTEX_MAX + MarkBanks - 1) / MarkBanks;
-  localparam int MarkWordWidth = $clog2(MarkWords);
   localparam int Slots = PEEL_TREES;
   localparam int ExpandDepth = 4;
   localparam int ExpandCountWidth = $clog2(ExpandDepth + 1);
   localparam int ExpandStages = 6;
-  localparam int LookupDepth = EDGE_LOOKUP_DEPTH;
-  localparam int LookupCountWidth = $clog2(LookupDepth + 1);
-  localparam int PendingDepth = LookupDepth + 3;
-  localparam int PendingIndexWidth = $clog2(PendingDepth);
-  localparam int PendingCountWidth = $clog2(PendingDepth + 1);
-  localparam int AppendDepth = 8;
-  localparam int AppendCountWidth = $clog2(AppendDepth + 1);
-  localparam int TokenStages = 4;
-  localparam int OpenWidth = $clog2(ExpandDepth + PendingDepth + TokenStages + 1);
+  localparam int AppendDepth = PEEL_APPEND_DEPTH;
+  localparam int AppendCountWidth = PEEL_APPEND_COUNT_W;
+  localparam int TokenStages = PEEL_TOKEN_STAGES;
+  localparam int OpenWidth = $clog2(ExpandDepth + PEEL_PENDING_DEPTH + TokenStages + 1);
 
-  typedef logic [GenWidth-1:0] gen_t;
-  typedef logic [MarkBankWidth-1:0] mark_bank_t;
-  typedef logic [MarkWordWidth-1:0] mark_word_t;
   typedef logic [VERTEX_W-1:0] index_t;
   typedef logic [SIZE_W-1:0] count_t;
   typedef logic [PEEL_SLOT_W-1:0] slot_t;
-  typedef logic [LOCAL_EDGES-1:0] edge_mask_t;
-  typedef logic [PendingIndexWidth-1:0] pending_index_t;
   typedef logic [OpenWidth-1:0] open_t;
-
-  localparam mark_word_t LastMarkWord = mark_word_t'(MarkWords - 1);
-
-  typedef struct packed {
-    slot_t                              slot;
-    index_t                             index;
-    edge_mask_t                         mask;
-    cq_vertex_t [LOCAL_EDGES-1:0]       neighbors;
-    logic [LOCAL_EDGES-1:0][EDGE_W-1:0] addrs;
-  } expand_t;
-
-  typedef struct packed {
-    slot_t                        slot;
-    index_t                       index;
-    edge_mask_t                   mask;
-    cq_vertex_t [LOCAL_EDGES-1:0] neighbors;
-  } pending_t;
-
-  typedef struct packed {
-    logic           valid;
-    logic           last;
-    slot_t          slot;
-    index_t         parent;
-    cq_local_edge_e index;
-    cq_vertex_t     neighbor;
-  } token_t;
 
   typedef struct packed {
     logic   valid;
@@ -155,113 +112,6 @@ module cq_peel_tree
       default:   return EDGE_DOWN;
     endcase
   endfunction
-
-  function automatic mark_word_t mark_word(input index_t index);
-    return mark_word_t'(index >> MarkBankWidth);
-  endfunction
-
-  // ===========================================================================
-  // Generation and scrub
-  // ===========================================================================
-
-  gen_t       gen;
-  gen_t       lap_gen;
-  gen_t       next_age;
-  logic       swept;
-  mark_word_t scrub_word;
-  logic       scrub_write;
-
-  // Nothing reads the marks between decodes, so the scrub writes blindly. It
-  // writes one word of every bank per cycle, so that its first lap after
-  // reset ends before the support table sweep and the first decode does not
-  // wait for it.
-  assign scrub_write = scrub_enable;
-  assign next_age    = gen + 1'b1 - lap_gen;
-  assign lap_ok      = swept && (next_age <= gen_t'(LapLimit));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gen        <= '0;
-      lap_gen    <= '0;
-      swept      <= 1'b0;
-      scrub_word <= '0;
-    end else begin
-      if (decode_begin) begin
-        gen <= gen + 1'b1;
-      end
-      if (scrub_write) begin
-        if (scrub_word == LastMarkWord) begin
-          scrub_word <= '0;
-          lap_gen    <= gen;
-          swept      <= 1'b1;
-        end else begin
-          scrub_word <= scrub_word + 1'b1;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Memories
-  // ===========================================================================
-
-  logic       [MarkBanks-1:0] visited_read_q;
-  mark_word_t                 visited_read_word_q;
-  mark_bank_t                 visited_read_bank_q;
-  mark_bank_t                 visited_bank_q       [SRAM_LATENCY];
-  gen_t                       visited_data         [   MarkBanks];
-  logic       [MarkBanks-1:0] visited_match;
-  logic                       visited_hit;
-  logic       [MarkBanks-1:0] visited_write_q;
-  mark_word_t                 visited_write_word_q;
-  gen_t                       visited_write_data_q;
-
-  logic                       visit_read_q;
-  index_t                     visit_read_addr_q;
-  logic                       visit_write_q;
-  index_t                     visit_write_addr_q;
-  cq_visit_t                  visit_write_data_q;
-
-  // Marks interleaved by the low bits of the vertex index
-  for (genvar bank = 0; bank < MarkBanks; bank++) begin : g_visited
-    cq_sram_2p #(
-        .WORDS(MarkWords),
-        .WIDTH(GenWidth)
-    ) u_visited (
-        .clk          (clk),
-        .read_enable  (visited_read_q[bank]),
-        .read_address (visited_read_word_q),
-        .read_data    (visited_data[bank]),
-        .write_enable (visited_write_q[bank]),
-        .write_address(visited_write_word_q),
-        .write_data   (visited_write_data_q)
-    );
-
-    assign visited_match[bank] = (visited_data[bank] == gen);
-  end
-
-  cq_sram_2p #(
-      .WORDS(VERTEX_MAX),
-      .WIDTH($bits(cq_visit_t))
-  ) u_visit (
-      .clk          (clk),
-      .read_enable  (visit_read_q),
-      .read_address (visit_read_addr_q),
-      .read_data    (visit_data),
-      .write_enable (visit_write_q),
-      .write_address(visit_write_addr_q),
-      .write_data   (visit_write_data_q)
-  );
-
-  always_ff @(posedge clk) begin
-    visited_bank_q[0] <= visited_read_bank_q;
-    for (int stage = 1; stage < SRAM_LATENCY; stage++) begin
-      visited_bank_q[stage] <= visited_bank_q[stage-1];
-    end
-  end
-
-  assign visited_hit   = visited_match[visited_bank_q[SRAM_LATENCY-1]];
-  assign check_visited = visited_hit;
 
   // ===========================================================================
   // Slots
@@ -378,30 +228,30 @@ module cq_peel_tree
   // Expansion
   // ===========================================================================
 
-  logic           [ExpandCountWidth-1:0] expand_in_flight;
-  logic           [    ExpandStages-1:0] expand_stages_q;
-  slot_t                                 expand_slot_q       [    ExpandStages];
-  index_t                                expand_index_q      [    ExpandStages];
-  logic                                  expand_skip_q       [3:ExpandStages-1];
-  cq_local_edge_e                        expand_skip_index_q [3:ExpandStages-1];
-  logic                                  expand_data;
-  logic                                  expand_push_valid;
-  expand_t                               expand_push_data;
-  logic                                  expand_pop_valid;
-  logic                                  expand_pop_ready;
-  expand_t                               expand_pop_data;
-  logic           [ExpandCountWidth-1:0] expand_count;
-  index_t                                expand_addr;
-  logic                                  graph_valid_q;
-  cq_vertex_t                            graph_vertex_q;
+  logic            [ExpandCountWidth-1:0] expand_in_flight;
+  logic            [    ExpandStages-1:0] expand_stages_q;
+  slot_t                                  expand_slot_q       [    ExpandStages];
+  index_t                                 expand_index_q      [    ExpandStages];
+  logic                                   expand_skip_q       [3:ExpandStages-1];
+  cq_local_edge_e                         expand_skip_index_q [3:ExpandStages-1];
+  logic                                   expand_data;
+  logic                                   expand_push_valid;
+  cq_peel_expand_t                        expand_push_data;
+  logic                                   expand_pop_valid;
+  logic                                   expand_pop_ready;
+  cq_peel_expand_t                        expand_pop_data;
+  logic            [ExpandCountWidth-1:0] expand_count;
+  index_t                                 expand_addr;
+  logic                                   graph_valid_q;
+  cq_vertex_t                             graph_vertex_q;
 
   // Credits keep these FIFOs from overflowing, so their push_ready is only
   // watched by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  expand_push_ready;
-  logic                                  append_push_ready;
-  logic                                  wait_push_ready;
-  logic                                  complete_push_ready;
+  logic                                   expand_push_ready;
+  logic                                   append_push_ready;
+  logic                                   wait_push_ready;
+  logic                                   complete_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Credits cover every vertex between the visit read and the FIFO
@@ -473,7 +323,7 @@ module cq_peel_tree
   assign expand_push_valid = expand_stages_q[ExpandStages-1] && graph_rsp_valid;
 
   cq_fifo #(
-      .WIDTH($bits(expand_t)),
+      .WIDTH($bits(cq_peel_expand_t)),
       .DEPTH(ExpandDepth)
   ) u_expand (
       .clk       (clk),
@@ -488,176 +338,47 @@ module cq_peel_tree
   );
 
   // ===========================================================================
-  // Lookups
+  // Lookups and edge tokens
   // ===========================================================================
 
-  pending_t                                           pending_q          [PendingDepth];
-  edge_mask_t                                         pending_full_q     [PendingDepth];
-  pending_index_t                                     pending_alloc;
-  pending_index_t                                     pending_answer;
-  pending_index_t                                     pending_pop;
-  logic           [PendingCountWidth-1:0]             pending_count;
-  logic           [PendingCountWidth-1:0]             answered_count;
-  logic           [ LookupCountWidth-1:0]             lookup_outstanding;
-  logic                                               lookup_credit;
-  logic                                               lookup_accept;
-  logic                                               lookup_load;
-  logic                                               lookup_drop;
-  logic                                               request_valid_q;
-  edge_mask_t                                         request_present_q;
-  logic           [      LOCAL_EDGES-1:0][EDGE_W-1:0] request_addr_q;
-  logic                                               pending_pop_fire;
+  logic                                    lookup_busy;
+  logic                                    token_issue;
+  index_t                                  token_addr;
+  cq_peel_token_t                          token_due;
+  logic           [PEEL_TOKEN_COUNT_W-1:0] tokens_in_flight;
+  logic           [  AppendCountWidth-1:0] append_count;
+  logic                                    visited_hit;
+  logic                                    visited3_q;
 
-  function automatic pending_index_t pending_next(pending_index_t index);
-    return (index == pending_index_t'(PendingDepth - 1)) ? '0 : index + 1'b1;
-  endfunction
-
-  // A vertex with no edge left to follow needs no lookup
-  assign lookup_drop = expand_pop_valid && (expand_pop_data.mask == '0);
-  assign close_skip = lookup_drop;
-  assign close_skip_slot = expand_pop_data.slot;
-
-  // The request waits in its register until a credit is free. A credit
-  // returned by a response is reused in the same cycle, which keeps one
-  // lookup per cycle at the fixed latency. The valid therefore depends on
-  // rsp_valid, a flop in the support table.
-  assign lookup_credit = (lookup_outstanding != LookupCountWidth'(LookupDepth)) || lookup_rsp_valid;
-  assign lookup_accept = lookup_valid && lookup_ready;
-
-  // Pending entries cover the request register, the lookups outstanding and
-  // one answered entry. One more is needed because a popped entry frees its
-  // place a cycle later.
-  assign lookup_load = expand_pop_valid && !lookup_drop
-      && (!request_valid_q || lookup_accept)
-      && (pending_count != PendingCountWidth'(PendingDepth));
-  assign expand_pop_ready = lookup_drop || lookup_load;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      request_valid_q    <= 1'b0;
-      lookup_outstanding <= '0;
-    end else begin
-      if (lookup_load) begin
-        request_valid_q <= 1'b1;
-      end else if (lookup_accept) begin
-        request_valid_q <= 1'b0;
-      end
-      lookup_outstanding <= lookup_outstanding + LookupCountWidth'(lookup_accept)
-          - LookupCountWidth'(lookup_rsp_valid);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_load) begin
-      request_present_q <= expand_pop_data.mask;
-      request_addr_q    <= expand_pop_data.addrs;
-    end
-  end
-
-  assign lookup_valid   = request_valid_q && lookup_credit;
-  assign lookup_present = request_present_q;
-  assign lookup_addr    = request_addr_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_alloc  <= '0;
-      pending_answer <= '0;
-      pending_pop    <= '0;
-      pending_count  <= '0;
-      answered_count <= '0;
-    end else begin
-      if (lookup_load) pending_alloc <= pending_next(pending_alloc);
-      if (lookup_rsp_valid) pending_answer <= pending_next(pending_answer);
-      if (pending_pop_fire) pending_pop <= pending_next(pending_pop);
-      pending_count <= pending_count + PendingCountWidth'(lookup_load)
-          - PendingCountWidth'(pending_pop_fire);
-      answered_count <= answered_count + PendingCountWidth'(lookup_rsp_valid)
-          - PendingCountWidth'(pending_pop_fire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_load) begin
-      pending_q[pending_alloc].slot      <= expand_pop_data.slot;
-      pending_q[pending_alloc].index     <= expand_pop_data.index;
-      pending_q[pending_alloc].mask      <= expand_pop_data.mask;
-      pending_q[pending_alloc].neighbors <= expand_pop_data.neighbors;
-    end
-    if (lookup_rsp_valid) begin
-      pending_full_q[pending_answer] <= lookup_rsp_full;
-    end
-  end
-
-  // ===========================================================================
-  // Edge tokens
-  // ===========================================================================
-
-  pending_t                               token_source;
-  edge_mask_t                             emitted;
-  edge_mask_t                             remaining;
-  edge_mask_t                             pick;
-  logic                                   token_ready;
-  logic                                   token_issue;
-  logic                                   token_last;
-  token_t                                 token_next;
-  token_t     [          TokenStages-1:0] token_q;
-  logic                                   visited3_q;
-  logic       [$clog2(TokenStages+1)-1:0] tokens_in_flight;
-  logic       [     AppendCountWidth-1:0] append_count;
-
-  assign token_source = pending_q[pending_pop];
-  assign token_ready = (answered_count != '0);
-  assign remaining = token_source.mask & pending_full_q[pending_pop] & ~emitted;
-  assign pick = remaining & (~remaining + 1'b1);
-  assign token_last = ((remaining & ~pick) == '0);
-
-  always_comb begin
-    tokens_in_flight = '0;
-    for (int stage = 0; stage < TokenStages; stage++) begin
-      tokens_in_flight = tokens_in_flight + ($clog2(TokenStages + 1))'(token_q[stage].valid);
-    end
-  end
-
-  // The handled check takes the visited read port first. Every token may
-  // become an append, so the append FIFO holds a place for each in flight.
-  assign token_issue = token_ready && (remaining != '0) && !check_valid
-      && ((AppendCountWidth + 1)'(append_count) + (AppendCountWidth + 1)'(tokens_in_flight)
-          < (AppendCountWidth + 1)'(AppendDepth));
-  assign pending_pop_fire = token_ready && ((remaining == '0) || (token_issue && token_last));
-  assign close_empty = token_ready && (remaining == '0);
-  assign close_empty_slot = token_source.slot;
-
-  always_comb begin
-    token_next        = '0;
-    token_next.valid  = token_issue;
-    token_next.last   = token_last;
-    token_next.slot   = token_source.slot;
-    token_next.parent = token_source.index;
-    for (int index = 0; index < LOCAL_EDGES; index++) begin
-      if (pick[index]) begin
-        token_next.index    = cq_local_edge_e'(index);
-        token_next.neighbor = token_source.neighbors[index];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      emitted <= '0;
-      token_q <= '0;
-    end else begin
-      if (pending_pop_fire) begin
-        emitted <= '0;
-      end else if (token_issue) begin
-        emitted <= emitted | pick;
-      end
-      token_q <= {token_q[TokenStages-2:0], token_next};
-    end
-  end
+  cq_peel_lookup u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .expand_pop_valid(expand_pop_valid),
+      .expand_pop_ready(expand_pop_ready),
+      .expand_pop_data (expand_pop_data),
+      .lookup_valid    (lookup_valid),
+      .lookup_ready    (lookup_ready),
+      .lookup_present  (lookup_present),
+      .lookup_addr     (lookup_addr),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp_full (lookup_rsp_full),
+      .close_skip      (close_skip),
+      .close_skip_slot (close_skip_slot),
+      .close_empty     (close_empty),
+      .close_empty_slot(close_empty_slot),
+      .check_valid     (check_valid),
+      .append_count    (append_count),
+      .token_issue     (token_issue),
+      .token_addr      (token_addr),
+      .token_due       (token_due),
+      .tokens_in_flight(tokens_in_flight),
+      .busy            (lookup_busy)
+  );
 
   always_ff @(posedge clk) begin
     visited3_q <= visited_hit;
   end
+
 
   // ===========================================================================
   // Appends
@@ -666,7 +387,6 @@ module cq_peel_tree
   // Four appends may not have reached the visited RAM when a token read it
   mark_t   [                 3:0] appended_q;
   logic                           seen;
-  token_t                         token_due;
   append_t                        append_push_data;
   logic                           append_push_valid;
   logic                           append_pop_valid;
@@ -676,7 +396,6 @@ module cq_peel_tree
   logic    [AppendCountWidth-1:0] wait_count;
   logic    [AppendCountWidth-1:0] complete_count;
 
-  assign token_due = token_q[TokenStages-1];
   assign close_token = token_due.valid && token_due.last;
   assign close_token_slot = token_due.slot;
 
@@ -787,69 +506,69 @@ module cq_peel_tree
   assign complete_write = complete_pop_valid && !append_push_valid;
 
   // ===========================================================================
-  // Memory ports
+  // Visited marks and visit list
   // ===========================================================================
 
-  index_t                 visited_read_index;
-  index_t                 visited_write_index;
-  logic   [MarkBanks-1:0] visited_read_banks;
-  logic   [MarkBanks-1:0] visited_write_banks;
+  logic      visit_write;
+  index_t    visit_write_index;
+  cq_visit_t visit_write_entry;
+  logic      visit_write_busy;
 
-  assign visited_read_index  = check_valid ? check_addr : token_next.neighbor.addr;
-  assign visited_write_index = start_valid ? start_root.addr : token_due.neighbor.addr;
-  assign visited_read_banks  = MarkBanks'(1) << visited_read_index[MarkBankWidth-1:0];
-  assign visited_write_banks = MarkBanks'(1) << visited_write_index[MarkBankWidth-1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      visited_read_q  <= '0;
-      visited_write_q <= '0;
-      visit_read_q    <= 1'b0;
-      visit_write_q   <= 1'b0;
-    end else begin
-      visited_read_q <= (check_valid || token_issue) ? visited_read_banks : '0;
-      visited_write_q <= scrub_write ? '1 : (start_valid || append) ? visited_write_banks : '0;
-      visit_read_q <= expand_issue || reverse_read;
-      visit_write_q <= append_push_valid || complete_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    visited_read_word_q <= mark_word(visited_read_index);
-    visited_read_bank_q <= visited_read_index[MarkBankWidth-1:0];
-    visit_read_addr_q <= reverse_read ? reverse_index : expand_addr;
-
-    visited_write_data_q <= gen;
-    if (start_valid || append) begin
-      visited_write_word_q <= mark_word(visited_write_index);
-    end else begin
-      visited_write_word_q <= scrub_word;
-    end
-
+  // An append is written without its defect bit, which its completion adds
+  always_comb begin
+    visit_write = append_push_valid || complete_write;
     if (append_push_valid) begin
-      visit_write_addr_q            <= append_push_data.index;
-      visit_write_data_q.vertex     <= append_push_data.vertex;
-      visit_write_data_q.parent     <= append_push_data.parent;
-      visit_write_data_q.edge_valid <= append_push_data.edge_valid;
-      visit_write_data_q.edge_index <= append_push_data.edge_index;
-      visit_write_data_q.defect     <= 1'b0;
-    end else if (complete_write) begin
-      visit_write_addr_q            <= complete_head.entry.index;
-      visit_write_data_q.vertex     <= complete_head.entry.vertex;
-      visit_write_data_q.parent     <= complete_head.entry.parent;
-      visit_write_data_q.edge_valid <= complete_head.entry.edge_valid;
-      visit_write_data_q.edge_index <= complete_head.entry.edge_index;
-      visit_write_data_q.defect     <= complete_head.defect;
+      visit_write_index            = append_push_data.index;
+      visit_write_entry.vertex     = append_push_data.vertex;
+      visit_write_entry.parent     = append_push_data.parent;
+      visit_write_entry.edge_valid = append_push_data.edge_valid;
+      visit_write_entry.edge_index = append_push_data.edge_index;
+      visit_write_entry.defect     = 1'b0;
+    end else begin
+      visit_write_index            = complete_head.entry.index;
+      visit_write_entry.vertex     = complete_head.entry.vertex;
+      visit_write_entry.parent     = complete_head.entry.parent;
+      visit_write_entry.edge_valid = complete_head.entry.edge_valid;
+      visit_write_entry.edge_index = complete_head.entry.edge_index;
+      visit_write_entry.defect     = complete_head.defect;
     end
   end
+
+  cq_peel_marks u_marks (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .decode_begin     (decode_begin),
+      .lap_ok           (lap_ok),
+      .scrub_enable     (scrub_enable),
+      .scrub_idle       (scrub_idle),
+      .check_valid      (check_valid),
+      .check_addr       (check_addr),
+      .token_issue      (token_issue),
+      .token_addr       (token_addr),
+      .visited_hit      (visited_hit),
+      .start_valid      (start_valid),
+      .start_addr       (start_root.addr),
+      .append           (append),
+      .append_addr      (token_due.neighbor.addr),
+      .expand_issue     (expand_issue),
+      .expand_addr      (expand_addr),
+      .reverse_read     (reverse_read),
+      .reverse_index    (reverse_index),
+      .visit_data       (visit_data),
+      .visit_write      (visit_write),
+      .visit_write_index(visit_write_index),
+      .visit_write_entry(visit_write_entry),
+      .visit_write_busy (visit_write_busy)
+  );
+
+  assign check_visited = visited_hit;
 
   // ===========================================================================
   // Status
   // ===========================================================================
 
   assign busy = (|building) || (expand_stages_q != '0) || expand_pop_valid
-      || (pending_count != '0) || request_valid_q || (tokens_in_flight != '0)
-      || append_pop_valid || wait_pop_valid || complete_pop_valid || visit_write_q;
-  assign scrub_idle = (visited_write_q == '0);
+      || lookup_busy || (tokens_in_flight != '0)
+      || append_pop_valid || wait_pop_valid || complete_pop_valid || visit_write_busy;
 
 endmodule
