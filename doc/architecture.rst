@@ -563,7 +563,11 @@ for clearing the words. The units of peeling are listed below.
    * - Unit
      - Role
    * - ``cq_peel``
-     - defect intake, handled check, slots, release count, output queues
+     - defect intake, find port, decode control
+   * - ``cq_peel_schedule``
+     - handled check, tree slots, cluster starts
+   * - ``cq_peel_release``
+     - release count and markers, correction and carry queues
    * - ``cq_peel_tree``
      - tree slots, expansion, appends and defect-bit finds of every tree
    * - ``cq_peel_lookup``

@@ -39,6 +39,8 @@ rtl/units/cq_ingress.sv
 rtl/units/cq_ingress_events.sv
 rtl/units/cq_ingress_queue.sv
 rtl/units/cq_peel.sv
+rtl/units/cq_peel_schedule.sv
+rtl/units/cq_peel_release.sv
 rtl/units/cq_peel_tree.sv
 rtl/units/cq_peel_lookup.sv
 rtl/units/cq_peel_marks.sv

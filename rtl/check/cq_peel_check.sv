@@ -375,9 +375,9 @@ bind cq_peel cq_peel_check u_peel_check (
     .carry_pos          (carry_if.pos),
     .commit_layers      (commit_layers),
     .start_valid        (start_valid),
-    .start_parity       (head.root.parity),
-    .start_boundary     (head.root.boundary),
-    .start_anchor       (head.root.anchor.valid),
+    .start_parity       (head_root.parity),
+    .start_boundary     (head_root.boundary),
+    .start_anchor       (head_root.anchor.valid),
     .root_unpaired      (root_unpaired),
     .expand_push_valid  (u_tree.expand_push_valid),
     .expand_push_ready  (u_tree.expand_push_ready),
@@ -408,12 +408,12 @@ bind cq_peel cq_peel_check u_peel_check (
     .built_valid        (built_valid),
     .built_slot         (built_slot),
     .built_size         (built_size),
-    .start_size         (head.root.size),
+    .start_size         (head_root.size),
     .append_valid       (u_tree.append),
     .append_slot        (u_tree.append_slot),
     .building           (u_tree.building),
     .queue_push_ready   (u_reverse.queue_push_ready),
     .defect_push_ready  (defect_push_ready),
-    .start_claimed      (head_claimed),
-    .start_cluster      (start_cluster)
+    .start_claimed      (u_schedule.head_claimed),
+    .start_cluster      (u_schedule.start_cluster)
 );

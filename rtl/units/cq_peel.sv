@@ -29,13 +29,6 @@ module cq_peel
   localparam int DefectCountWidth = $clog2(DefectDepth + 1);
   localparam int RequestDepth = 8;
   localparam int RequestCountWidth = $clog2(RequestDepth + 1);
-  localparam int QueueDepth = 4;
-  localparam int QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int CheckStages = 3;
-  localparam int CheckDepth = 4;
-  localparam int CheckIndexWidth = $clog2(CheckDepth);
-  localparam int CheckCountWidth = $clog2(CheckDepth + 1);
-  localparam int HeldWidth = $clog2(CheckStages + CheckDepth + 1);
   localparam int Slots = PEEL_TREES;
 
   typedef logic [PEEL_SLOT_W-1:0] slot_t;
@@ -45,22 +38,6 @@ module cq_peel
     logic       last;
     logic       empty;
   } defect_t;
-
-  typedef struct packed {
-    cq_vertex_t vertex;
-    logic       last;
-    logic       empty;
-    logic       buffer;
-    logic       handled;
-    cq_root_t   root;
-  } check_t;
-
-  typedef struct packed {
-    logic               marker;
-    logic [LAYER_W-1:0] layer;
-    logic [ROW_W-1:0]   row;
-    logic [COL_W-1:0]   col;
-  } correction_t;
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
@@ -78,8 +55,6 @@ module cq_peel
   logic                               sequence_done;
   logic                               done_q;
   logic       [          LAYER_W-1:0] final_layers_q;
-  logic       [          LAYER_W-1:0] final_target;
-  logic       [          LAYER_W-1:0] final_pending;
 
   // ===========================================================================
   // Unit wires
@@ -127,8 +102,6 @@ module cq_peel
   logic                               root_push_ready;
   logic       [ DefectCountWidth-1:0] defect_count;
   logic       [ DefectCountWidth-1:0] root_count;
-  logic       [  QueueCountWidth-1:0] correction_count;
-  logic       [  QueueCountWidth-1:0] carry_count;
   logic                               lookup_accept;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -254,236 +227,102 @@ module cq_peel
   );
 
   // ===========================================================================
-  // Slots
+  // Handled check and cluster start
   // ===========================================================================
 
-  logic [   Slots-1:0] slot_busy;
-  logic [VERTEX_W-1:0] slot_root  [Slots];
-  logic [ LAYER_W-1:0] slot_layer [Slots];
-  logic [   Slots-1:0] slot_free;
-  logic                free_found;
+  logic     [  Slots-1:0]              slot_busy;
+  logic     [  Slots-1:0][LAYER_W-1:0] slot_layer;
+  logic                                head_pop;
+  logic                                head_empty;
+  logic                                head_last;
+  logic     [LAYER_W-1:0]              head_layer;
 
-  assign slot_free = ~slot_busy;
+  // The tree takes the anchor and size of the head root, and the checker its
+  // parity
+  /* verilator lint_off UNUSEDSIGNAL */
+  cq_root_t                            head_root;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    start_slot = '0;
-    free_found = 1'b0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (slot_free[slot]) begin
-        start_slot = slot_t'(slot);
-        free_found = 1'b1;
-      end
-    end
-  end
-
-  logic   [VERTEX_W-1:0] start_cluster;
-  logic                  enter_claimed;
-  logic                  head_claimed;
-  check_t                head;
-
-  // A tree in flight already belongs to the cluster
-  always_comb begin
-    enter_claimed = 1'b0;
-    head_claimed  = 1'b0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_busy[slot] && (slot_root[slot] == root_head.root)) enter_claimed = 1'b1;
-      if (slot_busy[slot] && (slot_root[slot] == head.root.root)) head_claimed = 1'b1;
-    end
-  end
-
-  assign start_cluster = head.root.root;
-
-  // ===========================================================================
-  // Handled check
-  // ===========================================================================
-
-  // Defects are checked one per cycle and leave in stream order. A defect is
-  // handled when its root table root was visited, or when a tree of the same
-  // cluster was in flight at any time between its read and its turn. Trees
-  // started meanwhile mark the entries of their cluster.
-  check_t                       check_next;
-  logic                         check_enter;
-  logic   [    CheckStages-1:0] stage_valid_q;
-  check_t                       stage_q         [CheckStages];
-  check_t                       queue_q         [ CheckDepth];
-  logic   [CheckIndexWidth-1:0] queue_write;
-  logic   [CheckIndexWidth-1:0] queue_read;
-  logic   [CheckCountWidth-1:0] queue_count;
-  logic   [      HeldWidth-1:0] check_held;
-  logic                         head_valid;
-  logic                         head_skip;
-  logic                         head_pop;
-  logic                         queue_push;
-  check_t                       queue_push_data;
-
-  always_comb begin
-    check_held = HeldWidth'(queue_count);
-    for (int stage = 0; stage < CheckStages; stage++) begin
-      check_held = check_held + HeldWidth'(stage_valid_q[stage]);
-    end
-  end
-
-  always_comb begin
-    check_next         = '0;
-    check_next.vertex  = defect_head.vertex;
-    check_next.last    = defect_head.last;
-    check_next.empty   = defect_head.empty;
-    check_next.root    = root_head;
-    check_next.buffer  = !defect_head.empty && (root_head.lowest_layer >= commit_layers);
-    check_next.handled = !defect_head.empty && enter_claimed;
-  end
-
-  assign check_enter = (state == ST_RUN) && defect_pop_valid
-      && (defect_head.empty || root_pop_valid)
-      && (check_held < HeldWidth'(CheckDepth));
-  assign check_valid = check_enter && !check_next.empty && !check_next.buffer;
-  assign defect_pop_ready = check_enter;
-  assign root_pop_ready = check_enter && !defect_head.empty;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[CheckStages-2:0], check_enter};
-    end
-  end
-
-  // The visited read answers in the last stage, together with its entry
-  assign queue_push = stage_valid_q[CheckStages-1];
-
-  always_comb begin
-    queue_push_data = stage_q[CheckStages-1];
-    if (!queue_push_data.empty && !queue_push_data.buffer && check_visited) begin
-      queue_push_data.handled = 1'b1;
-    end
-    if (start_valid && (queue_push_data.root.root == start_cluster)) begin
-      queue_push_data.handled = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage_q[0] <= check_next;
-    if (start_valid && (check_next.root.root == start_cluster)) stage_q[0].handled <= 1'b1;
-    for (int stage = 1; stage < CheckStages; stage++) begin
-      stage_q[stage] <= stage_q[stage-1];
-      if (start_valid && (stage_q[stage-1].root.root == start_cluster)) begin
-        stage_q[stage].handled <= 1'b1;
-      end
-    end
-    for (int entry = 0; entry < CheckDepth; entry++) begin
-      if (start_valid && (queue_q[entry].root.root == start_cluster)) begin
-        queue_q[entry].handled <= 1'b1;
-      end
-    end
-    if (queue_push) queue_q[queue_write] <= queue_push_data;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_write <= '0;
-      queue_read  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (queue_push) queue_write <= queue_write + 1'b1;
-      if (head_pop) queue_read <= queue_read + 1'b1;
-      queue_count <= queue_count + CheckCountWidth'(queue_push) - CheckCountWidth'(head_pop);
-    end
-  end
-
-  assign head        = queue_q[queue_read];
-  assign head_valid  = (queue_count != '0);
-  assign head_skip   = head.empty || head.buffer || head.handled || head_claimed;
+  cq_peel_schedule u_schedule (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (state == ST_RUN),
+      .commit_layers(commit_layers),
+      .defect_valid (defect_pop_valid),
+      .defect_ready (defect_pop_ready),
+      .defect_vertex(defect_head.vertex),
+      .defect_last  (defect_head.last),
+      .defect_empty (defect_head.empty),
+      .root_valid   (root_pop_valid),
+      .root_ready   (root_pop_ready),
+      .root         (root_head),
+      .check_valid  (check_valid),
+      .check_visited(check_visited),
+      .start_valid  (start_valid),
+      .start_ready  (start_ready),
+      .start_slot   (start_slot),
+      .start_root   (start_root),
+      .head_root    (head_root),
+      .head_pop     (head_pop),
+      .head_empty   (head_empty),
+      .head_last    (head_last),
+      .head_layer   (head_layer),
+      .retire_valid (retire_valid),
+      .retire_slot  (retire_slot),
+      .slot_busy    (slot_busy),
+      .slot_layer   (slot_layer)
+  );
 
   // ===========================================================================
-  // Cluster start
+  // Release, corrections and carries
   // ===========================================================================
 
-  assign start_valid = head_valid && !head_skip && free_found && start_ready;
-  assign start_root  = head.root.boundary ? head.root.anchor.vertex : head.vertex;
-  assign head_pop    = head_valid && (head_skip || start_valid);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_busy <= '0;
-    end else begin
-      if (retire_valid) slot_busy[retire_slot] <= 1'b0;
-      if (start_valid) slot_busy[start_slot] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_valid) begin
-      slot_root[start_slot]  <= head.root.root;
-      slot_layer[start_slot] <= head.vertex.layer;
-    end
-  end
-
-  // ===========================================================================
-  // Release
-  // ===========================================================================
-
-  // Trees of later clusters never reach below the layer of the last defect
-  // taken, less the growth reach. Trees in flight are held to their own
-  // lowest defect, so a count rises only past clusters that are finished.
-  logic [ STEP_W-1:0] reach;
-  logic [LAYER_W-1:0] stream_floor;
-  logic [LAYER_W-1:0] slot_low              [2*Slots-1];
-  logic [LAYER_W-1:0] slot_low_q;
-  logic [LAYER_W-1:0] low_layer;
-  logic [LAYER_W-1:0] final_candidate;
-  logic               marker_allowed;
   logic               marker_push;
-  logic               correction_push_ready;
+  logic               queues_busy;
+  logic [LAYER_W-1:0] stream_floor;
 
-  assign reach = edge_if.steps >> 1;
+  cq_peel_release u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .decode_begin    (decode_begin),
+      .releasing       ((state == ST_RUN) || (state == ST_FINISH)),
+      .decode_done     (state == ST_DONE),
+      .commit_layers   (commit_layers),
+      .sequence_done   (sequence_done),
+      .stream_floor    (stream_floor),
+      .steps           (edge_if.steps),
+      .slot_busy       (slot_busy),
+      .slot_layer      (slot_layer),
+      .item_valid      (item_valid),
+      .item_ready      (item_ready),
+      .item_carry      (item_carry),
+      .item_layer      (item_layer),
+      .item_row        (item_row),
+      .item_col        (item_col),
+      .item_pos        (item_pos),
+      .marker_push     (marker_push),
+      .final_layers    (final_layers_q),
+      .queues_busy     (queues_busy),
+      .correction_valid(correction_if.valid),
+      .correction_ready(correction_if.ready),
+      .correction_layer(correction_if.layer),
+      .correction_row  (correction_if.qubit_row),
+      .correction_col  (correction_if.qubit_col),
+      .carry_valid     (carry_if.valid),
+      .carry_ready     (carry_if.ready),
+      .carry_pos       (carry_if.pos)
+  );
 
-  // Lowest layer of the busy slots, as a tree of pairwise minima
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      slot_low[Slots-1+slot] = slot_busy[slot] ? slot_layer[slot] : '1;
-    end
-    for (int node = Slots - 2; node >= 0; node--) begin
-      slot_low[node] = (slot_low[2*node+1] < slot_low[2*node+2]) ? slot_low[2*node+1]
-                                                                 : slot_low[2*node+2];
-    end
-  end
+  assign correction_if.final_layers = final_layers_q;
 
-  // The slot minimum is a cycle old. It never falls, because a tree starts
-  // at the layer of the last defect taken, so the old value is the safe one.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_low_q <= '1;
-    end else begin
-      slot_low_q <= slot_low[0];
-    end
-  end
-
-  always_comb begin
-    low_layer = stream_floor;
-    if (slot_low_q < low_layer) low_layer = slot_low_q;
-    if (sequence_done && (slot_busy == '0)) begin
-      final_candidate = commit_layers;
-    end else begin
-      final_candidate = (STEP_W'(low_layer) > reach) ? LAYER_W'(STEP_W'(low_layer) - reach) : '0;
-      if (final_candidate > commit_layers) final_candidate = commit_layers;
-    end
-  end
-
-  // Markers wait until every toggle of a finished tree is queued before them
-  assign marker_allowed = !item_valid;
-  assign marker_push = ((state == ST_RUN) || (state == ST_FINISH)) && marker_allowed
-      && (final_pending > final_target) && correction_push_ready;
 
   // ===========================================================================
   // Decode control
   // ===========================================================================
 
   logic queues_empty;
-  logic carry_pop_valid;
-  logic correction_pop_valid;
 
-  assign queues_empty = !correction_pop_valid && !carry_pop_valid && !tree_busy && !reverse_busy
-      && (slot_busy == '0);
+  assign queues_empty = !queues_busy && !tree_busy && !reverse_busy && (slot_busy == '0);
 
   assign scrub_enable = (state == ST_IDLE) || ((state == ST_START) && !lap_ok);
   assign decode_begin = (state == ST_START) && lap_ok && scrub_idle;
@@ -498,16 +337,10 @@ module cq_peel
       sequence_done <= 1'b0;
       stream_floor  <= '0;
       done_q        <= 1'b0;
-      final_target  <= '0;
-      final_pending <= '0;
     end else begin
       done_q <= 1'b0;
       if (beat_take && defect_if.last) stream_ended <= 1'b1;
-      if (marker_push) final_target <= final_pending;
-      if ((state == ST_RUN) || (state == ST_FINISH)) begin
-        if (final_candidate > final_pending) final_pending <= final_candidate;
-      end
-      if (head_pop && !head.empty) stream_floor <= head.vertex.layer;
+      if (head_pop && !head_empty) stream_floor <= head_layer;
 
       case (state)
         ST_IDLE: begin
@@ -524,14 +357,12 @@ module cq_peel
             stream_ended  <= 1'b0;
             sequence_done <= 1'b0;
             stream_floor  <= '0;
-            final_target  <= '0;
-            final_pending <= '0;
             state         <= ST_RUN;
           end
         end
 
         ST_RUN: begin
-          if (head_pop && head.last) begin
+          if (head_pop && head_last) begin
             sequence_done <= 1'b1;
             state         <= ST_FINISH;
           end
@@ -555,85 +386,6 @@ module cq_peel
 
   assign defect_if.done     = done_q;
   assign correction_if.done = done_q;
-
-  // ===========================================================================
-  // Corrections, release and carries
-  // ===========================================================================
-
-  correction_t correction_push_data;
-  correction_t correction_head;
-  logic        correction_push_valid;
-  logic        correction_pop_ready;
-  logic        carry_push_ready;
-
-  assign item_ready = item_carry ? carry_push_ready : correction_push_ready;
-
-  // Release markers travel with the toggles, so a count rises only after every
-  // toggle pushed before it has been taken by the frame.
-  assign correction_push_valid = marker_push || (item_valid && !item_carry);
-  always_comb begin
-    correction_push_data = '0;
-    if (marker_push) begin
-      correction_push_data.marker = 1'b1;
-      correction_push_data.layer  = final_pending;
-    end else begin
-      correction_push_data.layer = item_layer;
-      correction_push_data.row   = item_row;
-      correction_push_data.col   = item_col;
-    end
-  end
-
-  cq_fifo #(
-      .WIDTH($bits(correction_t)),
-      .DEPTH(QueueDepth)
-  ) u_correction (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(correction_push_valid),
-      .push_ready(correction_push_ready),
-      .push_data (correction_push_data),
-      .pop_valid (correction_pop_valid),
-      .pop_ready (correction_pop_ready),
-      .pop_data  (correction_head),
-      .count     (correction_count)
-  );
-
-  assign correction_pop_ready    = correction_pop_valid
-      && (correction_head.marker || correction_if.ready);
-  assign correction_if.valid = correction_pop_valid && !correction_head.marker;
-  assign correction_if.layer = correction_head.layer;
-  assign correction_if.qubit_row = correction_head.row;
-  assign correction_if.qubit_col = correction_head.col;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      final_layers_q <= '0;
-    end else if (state == ST_DONE) begin
-      final_layers_q <= '0;
-    end else if (correction_pop_valid && correction_head.marker) begin
-      final_layers_q <= correction_head.layer;
-    end
-  end
-
-  assign correction_if.final_layers = final_layers_q;
-
-  cq_fifo #(
-      .WIDTH(POS_W),
-      .DEPTH(QueueDepth)
-  ) u_carry (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(item_valid && item_carry),
-      .push_ready(carry_push_ready),
-      .push_data (item_pos),
-      .pop_valid (carry_pop_valid),
-      .pop_ready (carry_if.ready),
-      .pop_data  (carry_if.pos),
-      .count     (carry_count)
-  );
-
-  assign carry_if.valid = carry_pop_valid;
-
   // ===========================================================================
   // Trees
   // ===========================================================================
@@ -652,9 +404,9 @@ module cq_peel
       .start_ready       (start_ready),
       .start_slot        (start_slot),
       .start_root        (start_root),
-      .start_anchor      (head.root.boundary),
-      .start_anchor_index(head.root.anchor.edge_index),
-      .start_size        (VERTEX_W'(head.root.size)),
+      .start_anchor      (head_root.boundary),
+      .start_anchor_index(head_root.anchor.edge_index),
+      .start_size        (VERTEX_W'(head_root.size)),
       .built_valid       (built_valid),
       .built_slot        (built_slot),
       .built_base        (built_base),
