@@ -345,6 +345,35 @@ into that order before they re-enter the boundary FIFO. The fusion store
 takes the events of one cycle together, in lane order, or drops them
 together and flags the pass for the recovery scan.
 
+``cq_grow`` itself holds the step control. Its state machine, the step
+number, the active, survivor and remaining counts and the overflow flag
+decide what the lanes do in each phase. ``cq_grow_datapath`` contains the
+lanes, the dispatch of vertex and event groups, the support table, the
+collectors, the boundary FIFO and the fusion store, and reports counts and
+idle flags back to the step control. The modules of ``cq_grow`` are listed
+below.
+
+.. list-table:: Modules of cq_grow
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``cq_grow``
+     - phase state machine, step, counts, defect load, scrub and scan credit
+   * - ``cq_grow_datapath``
+     - vertex and event dispatch, lanes, support table, collectors, boundary
+       FIFO, fusion store
+   * - ``cq_grow_lane``
+     - root table requests, graph queries and edge tokens of one lane
+   * - ``cq_grow_support``
+     - banked support table, its update pipelines, sweep and scrub
+   * - ``cq_grow_collect``
+     - return of one lane group to its original order
+   * - ``cq_grow_wide_queue``
+     - boundary FIFO and fusion store, four interleaved RAM queues each
+   * - ``cq_grow_queue``
+     - one RAM queue with its prefetch buffer
+
 The support table has 16 banks with one read and one write port each.
 Spatial edges use banks 0 to 7 and time edges banks 8 to 15. Within its
 group an edge has the index ``x`` (the edge address, less

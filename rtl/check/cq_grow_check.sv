@@ -445,16 +445,16 @@ bind cq_grow cq_grow_check #(
       uf_if.lane_rsp[0].active_delta
     }),
     .request_pop_valid({
-      g_lane[3].u_lane.request_pop_valid,
-      g_lane[2].u_lane.request_pop_valid,
-      g_lane[1].u_lane.request_pop_valid,
-      g_lane[0].u_lane.request_pop_valid
+      u_datapath.g_lane[3].u_lane.request_pop_valid,
+      u_datapath.g_lane[2].u_lane.request_pop_valid,
+      u_datapath.g_lane[1].u_lane.request_pop_valid,
+      u_datapath.g_lane[0].u_lane.request_pop_valid
     }),
     .request_count({
-      g_lane[3].u_lane.request_count,
-      g_lane[2].u_lane.request_count,
-      g_lane[1].u_lane.request_count,
-      g_lane[0].u_lane.request_count
+      u_datapath.g_lane[3].u_lane.request_count,
+      u_datapath.g_lane[2].u_lane.request_count,
+      u_datapath.g_lane[1].u_lane.request_count,
+      u_datapath.g_lane[0].u_lane.request_count
     }),
     .lookup_valid(edge_if.req_valid),
     .lookup_ready(edge_if.req_ready),
@@ -462,93 +462,93 @@ bind cq_grow cq_grow_check #(
     .lookup_addr(edge_if.req_addr),
     .lookup_rsp_valid(edge_if.rsp_valid),
     .token_enable(scan_credit),
-    .token_valid(token_valid),
-    .token_ready(token_ready),
-    .token_read(token_read),
-    .token_last(token_last),
-    .token_vertex(token_vertex),
-    .token_bank(token_bank),
-    .token_word(token_word),
-    .result_valid(result_valid),
-    .result_last(result_last),
-    .result_vertex(result_vertex),
-    .sorted_valid(sorted.valid),
-    .sorted_lanes(sorted.lanes),
-    .sorted_vertex(sorted.vertex),
-    .dispatch_fire(dispatch_fire),
-    .boundary_push_valid(boundary_push_valid),
-    .boundary_push_ready(boundary_push_ready),
-    .boundary_pop_valid(boundary_pop_valid),
-    .boundary_pop_ready(boundary_pop_ready),
+    .token_valid(u_datapath.token_valid),
+    .token_ready(u_datapath.token_ready),
+    .token_read(u_datapath.token_read),
+    .token_last(u_datapath.token_last),
+    .token_vertex(u_datapath.token_vertex),
+    .token_bank(u_datapath.token_bank),
+    .token_word(u_datapath.token_word),
+    .result_valid(u_datapath.result_valid),
+    .result_last(u_datapath.result_last),
+    .result_vertex(u_datapath.result_vertex),
+    .sorted_valid(u_datapath.sorted.valid),
+    .sorted_lanes(u_datapath.sorted.lanes),
+    .sorted_vertex(u_datapath.sorted.vertex),
+    .dispatch_fire(u_datapath.dispatch_fire),
+    .boundary_push_valid(u_datapath.boundary_push_valid),
+    .boundary_push_ready(u_datapath.boundary_push_ready),
+    .boundary_pop_valid(u_datapath.boundary_pop_valid),
+    .boundary_pop_ready(u_datapath.boundary_pop_ready),
     .boundary_count(boundary_count),
     .boundary_buffer_push({
-      u_boundary.g_part[3].u_part.read_stage2_q,
-      u_boundary.g_part[2].u_part.read_stage2_q,
-      u_boundary.g_part[1].u_part.read_stage2_q,
-      u_boundary.g_part[0].u_part.read_stage2_q
+      u_datapath.u_boundary.g_part[3].u_part.read_stage2_q,
+      u_datapath.u_boundary.g_part[2].u_part.read_stage2_q,
+      u_datapath.u_boundary.g_part[1].u_part.read_stage2_q,
+      u_datapath.u_boundary.g_part[0].u_part.read_stage2_q
     }),
     .boundary_buffer_ready({
-      u_boundary.g_part[3].u_part.buffer_push_ready,
-      u_boundary.g_part[2].u_part.buffer_push_ready,
-      u_boundary.g_part[1].u_part.buffer_push_ready,
-      u_boundary.g_part[0].u_part.buffer_push_ready
+      u_datapath.u_boundary.g_part[3].u_part.buffer_push_ready,
+      u_datapath.u_boundary.g_part[2].u_part.buffer_push_ready,
+      u_datapath.u_boundary.g_part[1].u_part.buffer_push_ready,
+      u_datapath.u_boundary.g_part[0].u_part.buffer_push_ready
     }),
     .event_push_valid(event_push_valid),
     .event_push_ready(event_push_ready),
-    .event_pop_valid(event_pop_valid),
-    .event_pop_ready(event_pop_ready),
+    .event_pop_valid(u_datapath.event_pop_valid),
+    .event_pop_ready(u_datapath.event_pop_ready),
     .event_buffer_push({
-      u_event.g_part[3].u_part.read_stage2_q,
-      u_event.g_part[2].u_part.read_stage2_q,
-      u_event.g_part[1].u_part.read_stage2_q,
-      u_event.g_part[0].u_part.read_stage2_q
+      u_datapath.u_event.g_part[3].u_part.read_stage2_q,
+      u_datapath.u_event.g_part[2].u_part.read_stage2_q,
+      u_datapath.u_event.g_part[1].u_part.read_stage2_q,
+      u_datapath.u_event.g_part[0].u_part.read_stage2_q
     }),
     .event_buffer_ready({
-      u_event.g_part[3].u_part.buffer_push_ready,
-      u_event.g_part[2].u_part.buffer_push_ready,
-      u_event.g_part[1].u_part.buffer_push_ready,
-      u_event.g_part[0].u_part.buffer_push_ready
+      u_datapath.u_event.g_part[3].u_part.buffer_push_ready,
+      u_datapath.u_event.g_part[2].u_part.buffer_push_ready,
+      u_datapath.u_event.g_part[1].u_part.buffer_push_ready,
+      u_datapath.u_event.g_part[0].u_part.buffer_push_ready
     }),
     .event_count(event_count),
     .overflow(overflow),
-    .vertex_item_valid(result_valid & result_last),
+    .vertex_item_valid(u_datapath.result_valid & u_datapath.result_last),
     .vertex_item_ready({
-      u_vertex_collect.g_lane[3].u_result.push_ready,
-      u_vertex_collect.g_lane[2].u_result.push_ready,
-      u_vertex_collect.g_lane[1].u_result.push_ready,
-      u_vertex_collect.g_lane[0].u_result.push_ready
+      u_datapath.u_vertex_collect.g_lane[3].u_result.push_ready,
+      u_datapath.u_vertex_collect.g_lane[2].u_result.push_ready,
+      u_datapath.u_vertex_collect.g_lane[1].u_result.push_ready,
+      u_datapath.u_vertex_collect.g_lane[0].u_result.push_ready
     }),
-    .join_item_valid(lane_link_done),
+    .join_item_valid(u_datapath.lane_link_done),
     .join_item_ready({
-      u_join_collect.g_lane[3].u_result.push_ready,
-      u_join_collect.g_lane[2].u_result.push_ready,
-      u_join_collect.g_lane[1].u_result.push_ready,
-      u_join_collect.g_lane[0].u_result.push_ready
+      u_datapath.u_join_collect.g_lane[3].u_result.push_ready,
+      u_datapath.u_join_collect.g_lane[2].u_result.push_ready,
+      u_datapath.u_join_collect.g_lane[1].u_result.push_ready,
+      u_datapath.u_join_collect.g_lane[0].u_result.push_ready
     }),
     .pend_push_valid(graph_if.lane_rsp_valid),
     .pend_push_ready({
-      g_lane[3].u_lane.pend_push_ready,
-      g_lane[2].u_lane.pend_push_ready,
-      g_lane[1].u_lane.pend_push_ready,
-      g_lane[0].u_lane.pend_push_ready
+      u_datapath.g_lane[3].u_lane.pend_push_ready,
+      u_datapath.g_lane[2].u_lane.pend_push_ready,
+      u_datapath.g_lane[1].u_lane.pend_push_ready,
+      u_datapath.g_lane[0].u_lane.pend_push_ready
     }),
     .pend_pop_ready({
-      g_lane[3].u_lane.pend_pop_ready,
-      g_lane[2].u_lane.pend_pop_ready,
-      g_lane[1].u_lane.pend_pop_ready,
-      g_lane[0].u_lane.pend_pop_ready
+      u_datapath.g_lane[3].u_lane.pend_pop_ready,
+      u_datapath.g_lane[2].u_lane.pend_pop_ready,
+      u_datapath.g_lane[1].u_lane.pend_pop_ready,
+      u_datapath.g_lane[0].u_lane.pend_pop_ready
     }),
     .pend_pop_valid({
-      g_lane[3].u_lane.pend_pop_valid,
-      g_lane[2].u_lane.pend_pop_valid,
-      g_lane[1].u_lane.pend_pop_valid,
-      g_lane[0].u_lane.pend_pop_valid
+      u_datapath.g_lane[3].u_lane.pend_pop_valid,
+      u_datapath.g_lane[2].u_lane.pend_pop_valid,
+      u_datapath.g_lane[1].u_lane.pend_pop_valid,
+      u_datapath.g_lane[0].u_lane.pend_pop_valid
     }),
     .ring_count({
-      g_lane[3].u_lane.ring_count,
-      g_lane[2].u_lane.ring_count,
-      g_lane[1].u_lane.ring_count,
-      g_lane[0].u_lane.ring_count
+      u_datapath.g_lane[3].u_lane.ring_count,
+      u_datapath.g_lane[2].u_lane.ring_count,
+      u_datapath.g_lane[1].u_lane.ring_count,
+      u_datapath.g_lane[0].u_lane.ring_count
     }),
     .active_count(active_count),
     .step(step),

@@ -247,8 +247,8 @@ module engine_wrap
     logic [GROW_LANES-1:0] reads;
     logic [GROW_LANES-1:0] granted;
 
-    assign reads   = g_engine[g].u_grow.token_valid & g_engine[g].u_grow.token_read;
-    assign granted = reads & g_engine[g].u_grow.token_ready;
+    assign reads   = g_engine[g].u_grow.u_datapath.token_valid & g_engine[g].u_grow.u_datapath.token_read;
+    assign granted = reads & g_engine[g].u_grow.u_datapath.token_ready;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
