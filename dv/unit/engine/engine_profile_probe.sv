@@ -67,7 +67,7 @@ bind engine_wrap engine_profile_probe u_profile_probe (
     .pass_issuing({
       g_engine[1].u_grow.pass_remaining != '0, g_engine[0].u_grow.pass_remaining != '0
     }),
-    .fill_lanes({g_engine[1].u_grow.result_event, g_engine[0].u_grow.result_event}),
+    .fill_lanes({g_engine[1].u_grow.u_datapath.result_event, g_engine[0].u_grow.u_datapath.result_event}),
     .lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
     .lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
     .uf_count({g_engine[1].u_uf.count, g_engine[0].u_uf.count}),
