@@ -63,6 +63,10 @@ module cq_egress_check
   assert property (disable iff (1'b0) !rst_n |=> !m_axis_tvalid)
   else $error("m_axis_tvalid high in reset");
 
+  tlast_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !m_axis_tlast)
+  else $error("m_axis_tlast high in reset");
+
   output_stable :
   assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata

@@ -104,6 +104,7 @@ module cq_egress
   // The skid entry takes the beat that arrives while the output stalls, so
   // beat_ready comes from a flop and not from m_axis_tready.
   logic                    out_valid_q;
+  logic                    out_last_q;
   out_beat_t               out_q;
   out_beat_t               skid_q;
   logic      [STAMP_W-1:0] skid_stamp_q;
@@ -129,6 +130,15 @@ module cq_egress
     end
   end
 
+  // TLAST is a control output, so it leaves reset low even with TVALID low
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_last_q <= 1'b0;
+    end else if (out_load) begin
+      out_last_q <= skid_valid_q ? skid_q.last : beat_in.last;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_q <= skid_valid_q ? skid_q : beat_in;
@@ -142,7 +152,7 @@ module cq_egress
   // TVALID falls in the cycle after the reset edge, which cuts off a record
   assign m_axis_tvalid = out_valid_q;
   assign m_axis_tdata  = out_q.data;
-  assign m_axis_tlast  = out_q.last;
+  assign m_axis_tlast  = out_last_q;
   assign out_fire      = m_axis_tvalid && m_axis_tready;
 
   // ===========================================================================
@@ -159,9 +169,9 @@ module cq_egress
     end
   end
 
-  assign arm_if.retire         = out_fire && out_q.last;
+  assign arm_if.retire         = out_fire && out_last_q;
   assign arm_if.retire_bank    = out_q.bank;
-  assign status_if.record_sent = out_fire && out_q.last;
+  assign status_if.record_sent = out_fire && out_last_q;
   assign status_if.latency     = latency_q;
 
   // verilator lint_off UNUSEDSIGNAL
