@@ -330,6 +330,37 @@ The support table test is listed below.
        stages 0 to 2 and high once none is in flight. A watchdog ends the
        test as failed after 200,000 cycles (a passing run takes 13,116).
 
+2.5 Root table proofs
+~~~~~~~~~~~~~~~~~~~~~
+
+The root table is also checked by the SymbiYosys proofs listed below, on
+the 16-entry table of the ``MAX_DISTANCE`` 5 build. Each property also runs
+as a concurrent assertion of the root table checker in every simulation.
+The Formal Proofs document gives their assumptions, depths and runtimes.
+
+.. list-table:: Root table proofs
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Proof
+     - Mode
+     - Covers
+   * - ``uf_serial``
+     - unbounded
+     - Every port driven in every cycle, walkers and banks abstract.
+       Requests take effect once each, in acceptance order and port order
+       with the peel port last, each with one response on its own port.
+       Links keep the root of the larger cluster and the lower root on
+       equal sizes. No sequence of commits forms a cycle, given that the
+       sides at the head are current.
+   * - ``uf_acyclic_reset``
+     - bounded, 29
+     - Lane 0 and the peel port from reset. No cycle in the first links of
+       a decode.
+   * - ``uf_acyclic_forest``
+     - bounded, 10
+     - Lane 0 from any acyclic forest. No cycle in the first commits.
+
 3 Measurement Targets
 ---------------------
 

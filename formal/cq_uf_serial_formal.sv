@@ -12,14 +12,14 @@ module cq_uf_serial_formal
     input logic                                                    clk,
     input logic                                                    rst_n,
     input logic                                                    decode_start,
-    input logic       [GROW_LANES-1:0]                             lane_valid,
-    input cq_uf_req_t [GROW_LANES-1:0]                             lane_choice,
-    input logic       [GROW_LANES-1:0][$clog2(VERTICES)-1:0]       a_index,
-    input logic       [GROW_LANES-1:0][$clog2(VERTICES)-1:0]       b_index,
+    input logic       [      GROW_LANES-1:0]                       lane_valid,
+    input cq_uf_req_t [      GROW_LANES-1:0]                       lane_choice,
+    input logic       [      GROW_LANES-1:0][$clog2(VERTICES)-1:0] a_index,
+    input logic       [      GROW_LANES-1:0][$clog2(VERTICES)-1:0] b_index,
     input logic                                                    peel_valid,
     input cq_vertex_t                                              peel_choice,
     input logic       [$clog2(VERTICES)-1:0]                       peel_index,
-    input logic       [  VERTICES-1:0][        VERTEX_W-1:0]       vertex_choice,
+    input logic       [        VERTICES-1:0][        VERTEX_W-1:0] vertex_choice,
     input logic                                                    halve_enable,
     input logic       [$clog2(VERTICES)-1:0]                       halve_index
 );
@@ -40,8 +40,9 @@ module cq_uf_serial_formal
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   always_ff @(posedge clk) begin
@@ -83,7 +84,7 @@ module cq_uf_serial_formal
       peel_vertex      = '0;
       peel_vertex.addr = vertex[peel_index];
     end
-    port_req[UF_PEEL_PORT]   = '0;
+    port_req[UF_PEEL_PORT] = '0;
     port_req[UF_PEEL_PORT].op = UF_FIND;
     port_req[UF_PEEL_PORT].a = peel_vertex;
   end
@@ -135,8 +136,8 @@ module cq_uf_serial_formal
   logic       [UF_ENTRY_W-1:0]                queue_head;
   logic       [    QueueW-1:0]                queue_count;
   logic       [    QueueW-1:0]                queue_fill;
-  logic       [  UF_COUNT_W-1:0]              popped;
-  logic       [    UF_PORTS-1:0]              popped_ports;
+  logic       [UF_COUNT_W-1:0]                popped;
+  logic       [  UF_PORTS-1:0]                popped_ports;
   logic                                       overflow;
 
   assign popped = u_uf.commit_count;
@@ -226,8 +227,11 @@ module cq_uf_serial_formal
     commit_takes_oldest :
     assert property (@(posedge clk) !rst_n || !u_uf.head_commit
                      || (queue_count != '0
-                         && same_request(u_uf.u_commit.head_req, queue_req[queue_head],
-                                         queue_port[queue_head] == UF_PORT_W'(UF_PEEL_PORT))));
+                         && same_request(
+        u_uf.u_commit.head_req,
+        queue_req[queue_head],
+        queue_port[queue_head] == UF_PORT_W'(UF_PEEL_PORT)
+    )));
 
     queue_ports_exist :
     assert property (@(posedge clk) !rst_n || &port_known);
@@ -330,7 +334,7 @@ module cq_uf_serial_formal
   logic        [VERTICES-1:0][UF_BANK_W-1:0] vertex_bank;
   cq_uf_word_t [VERTICES-1:0]                table_word;
   cq_uf_word_t [VERTICES-1:0]                view;
-  logic        [  UF_TAG_W-1:0]              generation;
+  logic        [UF_TAG_W-1:0]                generation;
 
   assign generation = u_uf.generation;
 
@@ -431,6 +435,15 @@ module cq_uf_serial_formal
 
     // A side matches the table in membership, in being a root and, for a
     // live root, in its cluster state and defect bit
+    function automatic logic same_state(input cq_uf_word_t seen, input cq_uf_word_t stored,
+                                        input logic [UF_TAG_W-1:0] tag);
+      if (uf_live(seen, tag) != uf_live(stored, tag)) return 1'b0;
+      if (!uf_live(stored, tag)) return 1'b1;
+      if (seen.root != stored.root) return 1'b0;
+      return !stored.root || (seen.payload.state == stored.payload.state
+                              && seen.defect == stored.defect);
+    endfunction
+
     always_comb begin
       unique case (u_uf.u_commit.head_req.op)
         UF_UNION:  side_needed = 2'b11;
@@ -448,14 +461,7 @@ module cq_uf_serial_formal
             tracked = 1'b1;
           end
         end
-        side_current[side] = tracked && uf_live(side_word[side], generation)
-                                        == uf_live(stored, generation)
-                           && (!uf_live(stored, generation)
-                               || (side_word[side].root == stored.root
-                                   && (!stored.root
-                                       || (side_word[side].payload.state
-                                               == stored.payload.state
-                                           && side_word[side].defect == stored.defect))));
+        side_current[side] = tracked && same_state(side_word[side], stored, generation);
       end
     end
 
@@ -487,8 +493,8 @@ module cq_uf_serial_formal
     assume property (@(posedge clk) head_tracked);
 
     // Induction helpers, proved along with the property
-    logic [           1:0] slot_tracked;
-    logic [  VERTICES-1:0] tags_current;
+    logic [         1:0] slot_tracked;
+    logic [VERTICES-1:0] tags_current;
 
     always_comb begin
       for (int i = 0; i < VERTICES; i++) begin
