@@ -51,7 +51,14 @@ module cq_uf_check
     input cq_uf_word_t  [  UF_SIDES-1:0]                  side_current,
     input cq_uf_state_t [  UF_SIDES-1:0]                  side_state,
     input logic         [  UF_BANKS-1:0]                  halve_valid,
-    input logic         [  UF_BANKS-1:0]                  halve_accept
+    input logic         [  UF_BANKS-1:0]                  halve_accept,
+    input logic         [  UF_TAG_W-1:0]                  generation,
+    input logic                                           advance,
+    input logic         [  UF_SIDES-1:0]                  side_done,
+    input cq_uf_word_t  [  UF_SIDES-1:0]                  side_word,
+    input logic         [  UF_BANKS-1:0]                  bank_write_valid,
+    input logic         [  UF_BANKS-1:0][   VERTEX_W-1:0] bank_write_vertex,
+    input cq_uf_word_t  [  UF_BANKS-1:0]                  bank_write_data
 );
   localparam int SideA = 0;
   localparam int SideB = 1;
@@ -324,9 +331,247 @@ module cq_uf_check
     else $error("commit wrote a non-member word");
   end
 
+  // A child in a slot hangs from the root written beside it, and no slot
+  // word is more than two generations old
+  slot_pair_linked :
+  assert property ((!writes[1].valid || writes[1].word.root)
+                   && (!writes[0].valid || writes[0].word.root
+                       || (writes[1].valid && writes[0].word.payload.link.parent == writes[1].addr)))
+  else $error("child in a write slot without its root beside it");
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_tag
+    slot_tag_recent :
+    assert property (writes[slot].valid |-> (generation - writes[slot].word.tag) <= UF_TAG_W'(2))
+    else
+      $error(
+          "write slot %0d holds a word of tag %0d in generation %0d",
+          slot,
+          writes[slot].word.tag,
+          generation
+      );
+  end
+
   slots_distinct :
   assert property (writes[0].valid && writes[1].valid |-> writes[0].addr != writes[1].addr)
   else $error("one commit wrote one word twice");
+
+  // ===========================================================================
+  // Reference queue
+  // ===========================================================================
+
+  // Accepted requests in the order they must take effect, lanes in port
+  // order and the peel port last within a cycle
+  localparam int QueueW = UF_ENTRY_W + 1;
+
+  cq_uf_req_t [UF_ENTRIES-1:0]                queue_req;
+  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] queue_port;
+  logic       [    QueueW-1:0]                queue_count;
+  cq_uf_req_t [UF_ENTRIES-1:0]                queue_req_next;
+  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] queue_port_next;
+  logic       [    QueueW-1:0]                queue_fill;
+  logic       [  UF_PORTS-1:0]                popped_ports;
+  logic       [  UF_PORTS-1:0]                expected_rsp;
+  logic                                       queue_overflow;
+  logic       [UF_ENTRIES-1:0]                entry_matches;
+
+  function automatic logic same_request(input cq_uf_req_t stored, input cq_uf_req_t queued,
+                                        input logic [UF_PORT_W-1:0] port);
+    if (int'(port) == UF_PEEL_PORT) return stored.op == queued.op && stored.a == queued.a;
+    return stored == queued;
+  endfunction
+
+  always_comb begin
+    queue_req_next  = '0;
+    queue_port_next = '0;
+    popped_ports    = '0;
+    queue_overflow  = 1'b0;
+
+    for (int slot = 0; slot < UF_PORTS; slot++) begin
+      if (slot < int'(commit_count)) popped_ports[queue_port[slot]] = 1'b1;
+    end
+
+    for (int entry = 0; entry < UF_ENTRIES; entry++) begin
+      if (entry + int'(commit_count) < UF_ENTRIES) begin
+        queue_req_next[entry]  = queue_req[entry+int'(commit_count)];
+        queue_port_next[entry] = queue_port[entry+int'(commit_count)];
+      end
+    end
+
+    queue_fill = queue_count - QueueW'(commit_count);
+    for (int port = 0; port < UF_PORTS; port++) begin
+      if (port_valid[port] && port_ready[port]) begin
+        if (int'(queue_fill) >= UF_ENTRIES) begin
+          queue_overflow = 1'b1;
+        end else begin
+          queue_req_next[queue_fill]  = port_req[port];
+          queue_port_next[queue_fill] = UF_PORT_W'(port);
+        end
+        queue_fill = queue_fill + 1'b1;
+      end
+    end
+
+    for (int entry = 0; entry < UF_ENTRIES; entry++) begin
+      logic [UF_ENTRY_W-1:0] slot;
+      slot = head + UF_ENTRY_W'(entry);
+      entry_matches[entry] = (entry >= int'(queue_count))
+                           || (entry_port[slot] == queue_port[entry]
+                               && same_request(entry_req[slot], queue_req[entry],
+                                               queue_port[entry]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count  <= '0;
+      expected_rsp <= '0;
+    end else begin
+      queue_count  <= queue_fill;
+      expected_rsp <= popped_ports;
+    end
+    queue_req  <= queue_req_next;
+    queue_port <= queue_port_next;
+  end
+
+  queue_never_overflows :
+  assert property (!queue_overflow)
+  else $error("more requests accepted than the table holds");
+
+  table_holds_queue :
+  assert property (count == queue_count && &entry_matches)
+  else $error("request table differs from the accepted requests");
+
+  commit_takes_oldest :
+  assert property (commit |-> queue_count != '0 && same_request(
+      head_req, queue_req[0], queue_port[0]
+  ))
+  else $error("commit of a request other than the oldest one");
+
+  group_within_queue :
+  assert property (QueueW'(commit_count) <= queue_count)
+  else $error("commit group longer than the requests in flight");
+
+  one_response_each :
+  assert property ($countones(popped_ports) == int'(commit_count))
+  else $error("commit group holds two requests of one port");
+
+  responses_follow_commits :
+  assert property (rsp_valid == expected_rsp)
+  else $error("responses %b differ from the committed ports %b", rsp_valid, expected_rsp);
+
+  // ===========================================================================
+  // Committed table
+  // ===========================================================================
+
+  // Image of every word the commit stage has written. Path halving never
+  // changes membership, roots or cluster state, so the image holds what a
+  // side must see at the head. Each word keeps the decode it was written in,
+  // and a word of an earlier decode counts as a non-member, which stands for
+  // the scrubber, so an old tag never aliases in the image.
+  cq_uf_word_t committed      [VERTEX_MAX];
+  int unsigned committed_epoch[VERTEX_MAX];
+  int unsigned epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch <= 0;
+      for (int vertex = 0; vertex < VERTEX_MAX; vertex++) committed_epoch[vertex] <= '1;
+    end else begin
+      if (advance) epoch <= epoch + 1;
+      for (int bank = 0; bank < UF_BANKS; bank++) begin
+        if (bank_write_valid[bank] && int'(bank_write_vertex[bank]) < VERTEX_MAX) begin
+          committed[bank_write_vertex[bank]]       <= bank_write_data[bank];
+          committed_epoch[bank_write_vertex[bank]] <= epoch;
+        end
+      end
+    end
+  end
+
+  function automatic cq_uf_word_t image(input logic [VERTEX_W-1:0] vertex);
+    cq_uf_word_t word;
+    word = '0;
+    if (int'(vertex) < VERTEX_MAX && committed_epoch[vertex] == epoch) word = committed[vertex];
+    return word;
+  endfunction
+
+  function automatic logic same_state(input cq_uf_word_t seen, input cq_uf_word_t stored,
+                                      input logic [UF_TAG_W-1:0] tag);
+    if (uf_live(seen, tag) != uf_live(stored, tag)) return 1'b0;
+    if (!uf_live(stored, tag)) return 1'b1;
+    if (seen.root != stored.root) return 1'b0;
+    return !stored.root || (seen.payload.state == stored.payload.state
+                            && seen.defect == stored.defect);
+  endfunction
+
+  logic [UF_SIDES-1:0] side_needed;
+
+  always_comb begin
+    unique case (head_req.op)
+      UF_UNION:  side_needed = 2'b11;
+      UF_DEFECT: side_needed = 2'b00;
+      default:   side_needed = 2'b01;
+    endcase
+  end
+
+  // A done side at the head holds the committed word of its vertex, except
+  // where the commit takes the word from a write slot
+  for (genvar side = 0; side < UF_SIDES; side++) begin : g_current
+    logic in_table;
+
+    assign in_table = int'(side_vertex[side]) < VERTEX_MAX;
+
+    head_side_current :
+    assert property (count != '0 && side_needed[side] && side_done[side] && !side_forward[side]
+                     |-> in_table && same_state(
+        side_word[side], image(side_vertex[side]), generation
+    ))
+    else
+      $error(
+          "side %0d at the head holds vertex %0d as %h, committed %h, generation %0d, op %s",
+          side,
+          side_vertex[side],
+          side_word[side],
+          image(
+              side_vertex[side]
+          ),
+          generation,
+          head_req.op.name()
+      );
+  end
+
+  // The chain from every vertex the commit stage writes ends on a live root
+  // of the committed image
+  for (genvar bank = 0; bank < UF_BANKS; bank++) begin : g_committed_chain
+    logic                written;
+    logic [VERTEX_W-1:0] written_vertex;
+    logic                chain_ok;
+
+    always_ff @(posedge clk) begin
+      written        <= rst_n && bank_write_valid[bank];
+      written_vertex <= bank_write_vertex[bank];
+    end
+
+    always_comb begin
+      logic        [VERTEX_W-1:0] cursor;
+      cq_uf_word_t                word;
+      int                         steps;
+      cursor   = written_vertex;
+      word     = image(cursor);
+      chain_ok = 1'b1;
+      steps    = 0;
+      while (chain_ok && uf_live(
+          word, generation
+      ) && !word.root) begin
+        cursor = word.payload.link.parent;
+        word   = image(cursor);
+        steps++;
+        if (steps > VERTEX_MAX || !uf_live(word, generation)) chain_ok = 1'b0;
+      end
+    end
+
+    committed_chain_reaches_root :
+    assert property (written |-> chain_ok)
+    else $error("committed chain from vertex %0d does not end on a live root", written_vertex);
+  end
 
   // ===========================================================================
   // Responses
@@ -364,48 +609,55 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind cq_uf cq_uf_check u_uf_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .decode_start  (uf_if.decode_start),
-    .init_done     (init_done),
-    .port_valid    (port_valid),
-    .port_ready    (port_ready),
-    .port_req      (port_req),
-    .port_slot     (port_slot),
-    .head          (head),
-    .tail          (tail),
-    .entry_req     (entry_req),
-    .entry_port    (entry_port),
-    .accept_count  (accept_count),
-    .commit_count  (commit_count),
-    .group_take    (group_take),
-    .group_port    (group_port),
-    .group_find    (group_find),
-    .rsp_valid     (rsp_valid),
-    .rsp           (rsp),
-    .count         (count),
-    .commit        (head_commit),
-    .head_req      (entry_req[head]),
-    .walker_start  (walker_start),
-    .walker_retire (walker_retire),
-    .walker_done   (walker_done),
-    .walker_current(walker_current),
-    .walker_request(walker_request),
-    .walker_bank   (walker_bank),
-    .read_valid    (read_valid),
-    .issued_valid  (issued_valid),
-    .issued_word   (issued_word),
-    .walker_grant  (walker_grant),
-    .read_id       (read_id),
-    .return_valid  (return_valid),
-    .return_id     (return_id),
-    .writes        (writes),
-    .side_vertex   (u_commit.side_vertex),
-    .side_root     (u_commit.root),
-    .side_stale    (u_commit.stale),
-    .side_forward  (u_commit.forward_hit),
-    .side_current  (u_commit.current),
-    .side_state    (u_commit.state),
-    .halve_valid   (halve_valid),
-    .halve_accept  (halve_accept)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .decode_start     (uf_if.decode_start),
+    .init_done        (init_done),
+    .port_valid       (port_valid),
+    .port_ready       (port_ready),
+    .port_req         (port_req),
+    .port_slot        (port_slot),
+    .head             (head),
+    .tail             (tail),
+    .entry_req        (entry_req),
+    .entry_port       (entry_port),
+    .accept_count     (accept_count),
+    .commit_count     (commit_count),
+    .group_take       (group_take),
+    .group_port       (group_port),
+    .group_find       (group_find),
+    .rsp_valid        (rsp_valid),
+    .rsp              (rsp),
+    .count            (count),
+    .commit           (head_commit),
+    .head_req         (entry_req[head]),
+    .walker_start     (walker_start),
+    .walker_retire    (walker_retire),
+    .walker_done      (walker_done),
+    .walker_current   (walker_current),
+    .walker_request   (walker_request),
+    .walker_bank      (walker_bank),
+    .read_valid       (read_valid),
+    .issued_valid     (issued_valid),
+    .issued_word      (issued_word),
+    .walker_grant     (walker_grant),
+    .read_id          (read_id),
+    .return_valid     (return_valid),
+    .return_id        (return_id),
+    .writes           (writes),
+    .side_vertex      (u_commit.side_vertex),
+    .side_root        (u_commit.root),
+    .side_stale       (u_commit.stale),
+    .side_forward     (u_commit.forward_hit),
+    .side_current     (u_commit.current),
+    .side_state       (u_commit.state),
+    .halve_valid      (halve_valid),
+    .halve_accept     (halve_accept),
+    .generation       (generation),
+    .advance          (advance),
+    .side_done        (u_commit.side_done),
+    .side_word        (u_commit.side_word),
+    .bank_write_valid (bank_write_valid),
+    .bank_write_vertex(bank_write_vertex),
+    .bank_write_data  (bank_write_data)
 );
