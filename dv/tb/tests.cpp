@@ -230,6 +230,41 @@ void noisy_d3(Harness& h) {
   finish(h, 400000);
 }
 
+// Short enough for a gate-level build. TREADY is held low for stretches
+// while rounds come back to back, so the pool overruns. The input is never
+// stalled, because only a full descriptor queue lowers s_axis_tready.
+void gate_d3(Harness& h) {
+  power_up(h);
+  check_identity(h);
+  allow_drops(h);
+  h.sink.set_stall(0.25);
+
+  Noise noise(h.patch, 13);
+  noise.set_rates(0.03, 0.03);
+  noise.set_distance(3);
+  h.cuts = default_cuts(h.patch, 3);
+
+  uint64_t phase = 0;
+  h.on_cycle = [&h, &phase] {
+    phase++;
+    h.sink.set_hold(phase % 3000 < 1000);
+  };
+
+  uint32_t round = 0;
+  arm(h, h.default_bank(3, 3), round);
+  for (int segment = 0; segment < 12; segment++) {
+    h.pacing.back_to_back = segment % 2 == 1;
+    send_segment(h, noise, round, h.random.range(15, 35));
+    h.run_until([&h] { return h.source.queued() < 8; }, 100000, "source below 8 packets");
+  }
+  h.run_until([&h] { return h.source.idle(); }, 100000, "source idle");
+  h.on_cycle = nullptr;
+  h.sink.set_hold(false);
+  h.pacing.back_to_back = false;
+  finish(h, 200000);
+  if (h.scoreboard.holes() == 0) h.fail("the pool never overran");
+}
+
 // Traffic starts once the memories are initialized, because at full size
 // the bound on initialization is longer than the pool holds at one round
 // per 96 cycles
@@ -1609,6 +1644,7 @@ const std::vector<TestCase>& test_list() {
       {"arm_status_claim_d5",      5,  127, 300000,  arm_status_claim_d5},
       {"stall_smallest_window_d17", 17, 128, 3000000, stall_smallest_window_d17},
       {"start_after_reset_d17",    17, 129, 3000000, start_after_reset_d17},
+      {"gate_d3",                  5,  130, 400000,  gate_d3},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
