@@ -11,7 +11,7 @@ CHECKS     := rtl/cq_check_files.f
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth sta clean
+.PHONY: lint elab test synth sta gate clean
 
 lint:
 	@for list in $(FILE_LISTS); do \
@@ -52,6 +52,17 @@ synth:
 sta: synth
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+
+# Gate-level checks of the reduced build. The netlist is synthesized first
+# when it is missing, which takes well over an hour.
+GATE_SYNTH_NETLIST := $(CURDIR)/$(BUILD)/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v
+GATE_NETLIST       ?= $(GATE_SYNTH_NETLIST)
+
+gate:
+	@if [ ! -f $(GATE_NETLIST) ] && [ "$(GATE_NETLIST)" = "$(GATE_SYNTH_NETLIST)" ]; then \
+	  $(MAKE) synth CQ_DISTANCE=5 FLOW_VARIANT=d5 || echo "synthesis of the reduced build failed"; \
+	fi
+	@$(MAKE) --no-print-directory -C dv gate GATE_NETLIST=$(abspath $(GATE_NETLIST))
 
 clean:
 	rm -rf $(BUILD)

@@ -301,3 +301,92 @@ reconfig: build-meas-d5 build-meas-d17
 	  [ "$$(cat $(MEAS_LOGS)/$$name.status)" = 0 ] || failed="$$failed $$name"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "reconfig failed:$$failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# Both checks run on the synthesized reduced-build netlist, given as an
+# absolute path in GATE_NETLIST, with the macro models of dv/sram. The top
+# Makefile runs the synthesis first when the netlist is missing.
+GATE_NETLIST ?= $(ROOT)/build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v
+BUILD_GATE   := $(ROOT)/build/gate
+CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_CELLS   := $(BUILD_GATE)/cq_top_cells.v
+GATE_RESET_CYCLES ?= 3000
+
+.PHONY: gate gate-reset gate-d3 gate-reset-rtl build-gate
+
+# One PASS or FAIL line per check; a check that cannot run fails
+gate:
+	@mkdir -p $(BUILD_GATE)
+	@status=0; \
+	for check in reset d3; do \
+	  log=$(BUILD_GATE)/gate_$$check.log; \
+	  if $(MAKE) --no-print-directory gate-$$check > $$log 2>&1 && grep -q '^PASS gate_' $$log; then \
+	    grep -E '^(PASS|compile|run|cycles) ' $$log; \
+	  else \
+	    tail -n 25 $$log; \
+	    grep -q '^FAIL gate_' $$log || echo "FAIL gate_$$check (did not run, log in $$log)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Reset from X in Icarus with the IHP cell models
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(BUILD_GATE)
+	@start=$$(date +%s); \
+	iverilog -g2012 -gno-specify -o $(BUILD_GATE)/reset.vvp -s cq_gate_reset_tb \
+	  -c $(ROOT)/dv/sram/sram_models.f $(CELL_MODELS)/sg13g2_udp.v $(CELL_MODELS)/sg13g2_stdcell.v \
+	  $(GATE_NETLIST) $(ROOT)/dv/gate/cq_gate_reset_tb.sv || exit 1; \
+	echo "compile gate_reset: $$(( $$(date +%s) - start )) s"; \
+	start=$$(date +%s); \
+	vvp -n $(BUILD_GATE)/reset.vvp +cycles=$(GATE_RESET_CYCLES) | tee $(BUILD_GATE)/reset_run.log; \
+	echo "run gate_reset: $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS gate_reset' $(BUILD_GATE)/reset_run.log
+
+# The same bench on the elaborated RTL, to show that it runs without a netlist
+gate-reset-rtl:
+	@mkdir -p $(BUILD_GATE)
+	cd $(ROOT) && GATE_FILE_LIST=rtl/cq_d5.f GATE_OUTPUT=$(BUILD_GATE)/cq_top_rtl_d5.v \
+	  yosys -q -l $(BUILD_GATE)/rtl_netlist.log -c dv/gate/rtl_netlist.tcl
+	iverilog -g2012 -o $(BUILD_GATE)/reset_rtl.vvp -s cq_gate_reset_tb \
+	  -c $(ROOT)/dv/sram/sram_models.f $(BUILD_GATE)/cq_top_rtl_d5.v $(ROOT)/dv/gate/cq_gate_reset_tb.sv
+	vvp -n $(BUILD_GATE)/reset_rtl.vvp +cycles=$(GATE_RESET_CYCLES) | tee $(BUILD_GATE)/reset_rtl_run.log
+	@grep -q '^PASS gate_reset' $(BUILD_GATE)/reset_rtl_run.log
+
+# Functional test in Verilator, on the netlist with the Liberty functions of
+# the cells. The harness needs no internal signal, and the checkers are left
+# out because their hierarchy is gone.
+gate-d3: build-gate
+	@start=$$(date +%s); \
+	$(BUILD_GATE)/tb/Vcq_top +test=gate_d3 $(RUN_FLAGS) | tee $(BUILD_GATE)/d3_run.log; \
+	echo "run gate_d3: $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS gate_d3' $(BUILD_GATE)/d3_run.log
+
+build-gate:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(BUILD_GATE)/tb/Vcq_top || exit 1; \
+	echo "compile gate_d3: $$(( $$(date +%s) - start )) s"
+
+$(GATE_CELLS): $(GATE_NETLIST) $(ROOT)/dv/gate/gate_flatten.tcl
+	mkdir -p $(BUILD_GATE)
+	GATE_NETLIST=$(GATE_NETLIST) GATE_OUTPUT=$(GATE_CELLS) \
+	  yosys -q -l $(BUILD_GATE)/flatten.log -c $(ROOT)/dv/gate/gate_flatten.tcl
+
+$(BUILD_GATE)/tb/Vcq_top__ALL.a: $(GATE_CELLS) $(MACRO_FILES)
+	mkdir -p $(BUILD_GATE)/tb
+	cd $(ROOT) && $(VERILATOR) --cc --top-module cq_top --x-initial unique --x-assign unique \
+	  -O3 -j 2 -Wno-fatal -Wno-lint -Wno-style -f dv/sram/sram_models.f $(GATE_CELLS) --Mdir $(BUILD_GATE)/tb
+	$(MAKE) -C $(BUILD_GATE)/tb -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+
+$(BUILD_GATE)/tb/Vcq_top: $(BUILD_GATE)/tb/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	$(MAKE) -C $(BUILD_GATE)/tb -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=5" $(TB_OBJECTS)
+	cd $(BUILD_GATE)/tb && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+
+clean: clean-gate
+
+.PHONY: clean-gate
+clean-gate:
+	rm -rf $(BUILD_GATE)
