@@ -19,7 +19,8 @@ error after each final readout.
 -------------
 
 The testbenches are listed below. All of them are C++ Verilator benches
-except those for the shared blocks and the support table.
+except those for the shared blocks, the support table and the gate-level
+reset check.
 
 .. list-table:: Testbenches
    :header-rows: 1
@@ -54,6 +55,11 @@ except those for the shared blocks and the support table.
      - 5 and 17
      - SystemVerilog bench, random reads and writes on every wrapper shape
        of both builds, behavioural and macro views, compared with an array
+   * - ``dv/gate``
+     - synthesized ``cq_top`` netlist
+     - 5
+     - Icarus bench from X through reset with an APB access, checking that
+       every control output is known (section 2.6)
 
 Every run uses a fixed seed and starts from random initial state
 (``+verilator+rand+reset+2`` on a build with ``--x-initial unique
@@ -376,6 +382,62 @@ row, never reads two rows back to back.
    * - ``common_tb``
      - Five wrapper shapes and three FIFOs, behavioural and macro branch,
        on three seeds.
+
+2.6 Gate-Level Checks
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` runs two checks on the synthesized netlist of the reduced
+build (``MAX_DISTANCE`` 5), with the SRAM macros simulated by the models
+of ``dv/sram``. The netlist is
+``build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v``, and the target runs
+``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5`` first when it is missing.
+Another netlist can be named with ``GATE_NETLIST``. The target prints one
+PASS or FAIL line per check and fails when either check fails or cannot
+run. It is not part of the per-landing CI.
+
+The two checks are listed below.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Covers
+   * - ``gate_reset``
+     - ``dv/gate/cq_gate_reset_tb.sv`` under Icarus with the IHP cell
+       models (``-gno-specify``). Every flop and every macro word starts
+       as X and ``rst_n`` is low from time 0 for one clock edge, the reset
+       that section 9 of the Interface Specification requires. After that
+       edge ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq``
+       must be 0. From the first cycle after reset, ``s_axis_tready``,
+       ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``, ``pslverr`` and
+       ``irq`` must be 0 or 1 in every cycle, for 3,000 cycles
+       (``GATE_RESET_CYCLES``). An APB read of ``ID`` starts in the first
+       cycle after reset and must complete without ``pslverr`` and return
+       the ID value, and a write then enables every interrupt. The first
+       unknown cycle of each output is reported by name.
+   * - ``gate_d3``
+     - The top-level test ``gate_d3`` on a Verilator build of the netlist,
+       with the harness, model and scoreboard of the regression. Yosys
+       reads the cell functions from the typical Liberty file, flattens
+       the netlist and writes it out for Verilator
+       (``dv/gate/gate_flatten.tcl``). The bound checkers are left out,
+       because the netlist has no hierarchy to bind them to. The run starts
+       from random state (``+verilator+rand+reset+2``).
+
+``gate_d3`` is also in the regression list of the reduced build. It arms
+distance 3 with a window of 3 and sends twelve segments of 15 to 35 rounds,
+every other one back to back, each closed by a final readout. TREADY is low
+in a quarter of the cycles at random and held low for 1,000 of every 3,000
+cycles, so the pool overruns, and the test fails unless some records carry
+HOLE. Every record is compared with the model. The input is paced with
+random gaps between and inside packets but is never stalled by the design,
+because only a full descriptor queue lowers ``s_axis_tready``.
+
+``make -C dv gate-reset-rtl`` runs the reset bench on the RTL as Yosys
+elaborates it (``dv/gate/rtl_netlist.tcl``), with the macro models, to
+show that the bench runs when no netlist is at hand. It is not a
+gate-level result.
 
 3 Measurement Targets
 ---------------------

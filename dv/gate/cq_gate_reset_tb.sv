@@ -170,6 +170,7 @@ module cq_gate_reset_tb;
       check_low("irq", irq);
     end
     rst_n = 1'b1;
+    check_all_known();
 
     // first cycle after reset, with an APB transfer from its start
     apb_access(1'b0, IdAddress, '0, data);
