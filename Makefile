@@ -11,7 +11,7 @@ CHECKS     := rtl/cq_check_files.f
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth sta clean
+.PHONY: lint elab test synth sta unit-size clean
 
 lint:
 	@for list in $(FILE_LISTS); do \
@@ -52,6 +52,15 @@ synth:
 sta: synth
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+
+# Generic cells and flops per unit, hierarchy kept, no technology mapping
+CQ_DISTANCE ?= 17
+
+unit-size:
+	@mkdir -p $(BUILD)/unit_size
+	SIZE_FILE_LIST=rtl/cq_d$(CQ_DISTANCE).f SIZE_TOP=$(TOP) SIZE_REPORT=$(BUILD)/unit_size/d$(CQ_DISTANCE).json \
+	  yosys -q -l $(BUILD)/unit_size/d$(CQ_DISTANCE).log -c syn/unit_size.tcl
+	python3 syn/unit_size.py $(BUILD)/unit_size/d$(CQ_DISTANCE).json $(TOP) | tee $(BUILD)/unit_size/d$(CQ_DISTANCE).txt
 
 clean:
 	rm -rf $(BUILD)
