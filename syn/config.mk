@@ -44,6 +44,12 @@ export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 5000
 endif
 
+# The area script maps in one pass. The speed script's five rounds of
+# mapping did not finish on the full-size netlist within two hours.
+ifeq ($(FLOW_VARIANT),units)
+export ABC_AREA = 1
+endif
+
 # =============================================================================
 # SRAM macros
 # =============================================================================
