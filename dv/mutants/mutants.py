@@ -5,8 +5,8 @@
 """Draw and run one-line RTL mutants.
 
 draw  picks lines once with shuf, half in control logic, and appends rows to
-      the table, optionally from named files only. Existing rows are never
-      changed.
+      the table, optionally from named files only or from lines changed
+      since a revision. Existing rows are never changed.
 run   applies each enabled row (yes, equivalent, waived or known), or the
       named ones, to a copy of rtl/ and runs its test there. An equivalent
       row runs an eqy proof of the original unit against the copy instead.
@@ -151,10 +151,27 @@ def write_table(rows):
             writer.writerow(row)
 
 
+# Code lines of rtl/units at a revision, compared without indentation, so
+# that a line moved into another file or module does not count as new
+def lines_at(revision):
+    listing = subprocess.run(["git", "ls-tree", "--name-only", f"{revision}:rtl/units"], cwd=ROOT,
+                             capture_output=True, text=True, check=True).stdout.split()
+    known = set()
+    for name in listing:
+        if name.endswith(".sv"):
+            text = subprocess.run(["git", "show", f"{revision}:rtl/units/{name}"], cwd=ROOT,
+                                  capture_output=True, text=True, check=True).stdout
+            known.update(line.split("//")[0].strip() for line in text.splitlines())
+    return known
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [c for c in candidates(args.only) if (c[0], str(c[1])) not in taken]
+    if args.since:
+        known = lines_at(args.since)
+        pool = [c for c in pool if c[2].strip() not in known]
     keys = {f"{path}:{number}": (path, number, code, kind) for path, number, code, kind in pool}
     control = shuffled([k for k, v in keys.items() if v[3] == "control"], args.seed)
     data = shuffled([k for k, v in keys.items() if v[3] == "data"], args.seed + 1)
@@ -300,6 +317,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--only", nargs="*", help="file name prefixes under rtl/units")
+    draw_parser.add_argument("--since", help="only lines that are new or changed since this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) * 5 // 8))
     run_parser.add_argument("--ids", nargs="*", help="run these rows only")
