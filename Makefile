@@ -11,7 +11,7 @@ CHECKS     := rtl/cq_check_files.f
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth sta clean
+.PHONY: lint elab test synth sta pnr clean
 
 lint:
 	@for list in $(FILE_LISTS); do \
@@ -52,6 +52,26 @@ synth:
 sta: synth
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+
+# Layout runs unit by unit in the reduced build, smallest unit first
+PNR_UNITS ?= cq_status cq_egress cq_cfg cq_ingress cq_graph cq_window cq_frame \
+             cq_peel cq_grow cq_uf
+UNIT      ?= $(PNR_UNITS)
+PNR_FLOW  := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(CURDIR)/$(BUILD)/pnr CQ_DISTANCE=5 FLOW_VARIANT=d5 NUM_CORES=3
+
+pnr:
+	@failed=; \
+	for unit in $(UNIT); do \
+	  echo "pnr $$unit"; \
+	  if $(PNR_FLOW) CQ_UNIT=$$unit finish; then \
+	    python3 syn/layout_check.py $(BUILD)/pnr $$unit || failed="$$failed $$unit"; \
+	  else \
+	    echo "pnr $$unit: flow failed"; failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	python3 syn/layout_check.py --summary $(BUILD)/pnr $(UNIT); \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

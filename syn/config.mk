@@ -24,14 +24,25 @@ CQ_SOURCES    := $(filter-out rtl/check/%,$(filter %.sv %.v,$(CQ_LIST_ITEMS)))
 CQ_INCLUDES   := $(patsubst +incdir+%,%,$(filter +incdir+%,$(CQ_LIST_ITEMS)))
 CQ_DEFINES    := $(filter +define+%,$(CQ_LIST_ITEMS))
 
-export DESIGN_NAME          = cq_top
-export DESIGN_NICKNAME      = cq_top
 export PLATFORM             = ihp-sg13g2
 export VERILOG_FILES        = $(addprefix $(CQ_ROOT)/,$(CQ_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CQ_ROOT)/,$(CQ_INCLUDES))
 export VERILOG_DEFINES      = $(CQ_DEFINES)
-export VERILOG_TOP_PARAMS   = MAX_DISTANCE $(CQ_DISTANCE)
 export SDC_FILE             = $(CQ_ROOT)/syn/constraint.sdc
+
+# CQ_UNIT picks one unit of cq_top as the top for layout. Its interface ports
+# are flattened by slang into ports named <interface>.<signal>.
+CQ_UNIT ?=
+
+ifeq ($(CQ_UNIT),)
+export DESIGN_NAME          = cq_top
+export DESIGN_NICKNAME      = cq_top
+export VERILOG_TOP_PARAMS   = MAX_DISTANCE $(CQ_DISTANCE)
+else
+export DESIGN_NAME          = $(CQ_UNIT)
+export DESIGN_NICKNAME      = $(CQ_UNIT)
+export SYNTH_SLANG_ARGS     = --allow-toplevel-iface-ports
+endif
 
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
@@ -89,4 +100,8 @@ export CORE_UTILIZATION  = 40
 export CORE_MARGIN       = 20
 export PLACE_DENSITY     = 0.60
 export HOLD_SLACK_MARGIN = 0.2
+export USE_FILL          = 1
 export PDN_TCL           = $(CQ_ROOT)/syn/pdn.tcl
+
+# Corner slack and routing figures for layout_check.py
+export POST_FINAL_REPORT_TCL = $(CQ_ROOT)/syn/layout_report.tcl
