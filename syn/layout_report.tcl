@@ -30,8 +30,7 @@ foreach inst [$block getInsts] {
     incr macros
     set macro_area [expr {$macro_area + $area}]
   } elseif {[$master isFiller] || [$master isEndCap]
-            || [$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}
-            || [$master getName] in $::env(FILL_CELLS)} {
+            || [$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}} {
     incr physical
   } else {
     incr cells
