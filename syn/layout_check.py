@@ -23,6 +23,10 @@ FIGURES = (["cells", "physical_cells", "macros", "cell_area", "macro_area",
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 STEP_LOG = re.compile(r"^\d_\d?_?[\w]+\.log$")
+REQUIRED_LOGS = ("1_synth.log", "2_1_floorplan.log", "2_4_floorplan_pdn.log",
+                 "3_3_place_gp.log", "3_5_place_dp.log", "4_1_cts.log",
+                 "5_1_grt.log", "5_2_route.log", "5_3_fillcell.log",
+                 "6_1_fill.log", "6_report.log")
 
 
 def seconds(match):
@@ -87,8 +91,12 @@ def check_unit(work, unit):
     # Run time and errors over every step log
     total = 0.0
     step_logs = sorted(path for path in logs.iterdir() if STEP_LOG.match(path.name))
-    if not step_logs:
-        misses.append("no step logs")
+    names = {path.name for path in step_logs}
+    for name in REQUIRED_LOGS:
+        if name not in names:
+            misses.append(f"missing {name}")
+    for path in sorted(logs.glob("*.tmp.log")):
+        misses.append(f"unfinished step {path.name}")
     for path in step_logs:
         text = path.read_text(errors="replace")
         times = [ELAPSED.match(line) for line in text.splitlines()]
