@@ -54,7 +54,7 @@ sta: synth
 	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
 
 # Layout runs unit by unit in the reduced build, smallest unit first
-PNR_UNITS ?= cq_status cq_egress cq_cfg cq_ingress cq_graph cq_window cq_frame \
+PNR_UNITS ?= cq_status cq_egress cq_cfg cq_window cq_graph cq_frame cq_ingress \
              cq_peel cq_grow cq_uf
 UNIT      ?= $(PNR_UNITS)
 PNR_FLOW  := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
