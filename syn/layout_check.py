@@ -84,8 +84,10 @@ def check_unit(work, unit):
     if not route_drc.is_file():
         misses.append(f"missing {route_drc.name}")
     else:
-        listed = sum(1 for line in route_drc.read_text().splitlines()
-                     if line.startswith("violation type"))
+        text = route_drc.read_text()
+        listed = sum(1 for line in text.splitlines() if line.startswith("violation type"))
+        if text.strip() and not listed:
+            misses.append(f"unparsed {route_drc.name}")
         figures["drc"] = max(figures.get("drc", 0), listed)
 
     # Run time and errors over every step log
