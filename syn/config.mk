@@ -49,16 +49,13 @@ export SYNTH_ARGS           = -noabc
 export CORNERS              = slow fast
 
 # The units variant keeps every unit above about 5,000 gates as its own
-# module, so that technology mapping runs unit by unit.
+# module, so that technology mapping runs unit by unit. It maps with the
+# area script in one pass, because the five rounds of the speed script did
+# not finish on the full-size netlist within two hours.
 ifeq ($(FLOW_VARIANT),units)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 5000
-endif
-
-# The area script maps in one pass. The speed script's five rounds of
-# mapping did not finish on the full-size netlist within two hours.
-ifeq ($(FLOW_VARIANT),units)
-export ABC_AREA = 1
+export ABC_AREA                = 1
 endif
 
 # =============================================================================
