@@ -1,6 +1,7 @@
 // =============================================================================
-// cq_check_files.f  Bound checker modules for simulation
+// cq_check_files.f  Simulation start state and bound checker modules
 // =============================================================================
+rtl/common/cq_sim_pkg.sv
 rtl/check/cq_cfg_check.sv
 rtl/check/cq_egress_check.sv
 rtl/check/cq_fifo_check.sv

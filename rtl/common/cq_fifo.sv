@@ -64,4 +64,15 @@ module cq_fifo #(
     end
   end
 
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    stream = cq_sim_pkg::start_stream($sformatf("%m"));
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      storage[entry] = WIDTH'(cq_sim_pkg::start_word(stream, entry, WIDTH));
+    end
+  end
+`endif
+
 endmodule

@@ -43,6 +43,21 @@ module cq_sram_2p #(
       read_data <= array_data;
     end
 
+`ifdef VERILATOR
+    // Random reset gives every word of the array one value. Each word starts
+    // from its own here, so that a word read before it is written or swept
+    // shows up. The guard is VERILATOR, because the formal builds read this
+    // branch without SYNTHESIS and leave the contents to the solver.
+    initial begin
+      longint unsigned stream;
+      if (WIDTH > cq_sim_pkg::START_WIDTH) $fatal(1, "%m: WIDTH above START_WIDTH");
+      stream = cq_sim_pkg::start_stream($sformatf("%m"));
+      for (int word = 0; word < WORDS; word++) begin
+        memory[word] = WIDTH'(cq_sim_pkg::start_word(stream, word, WIDTH));
+      end
+    end
+`endif
+
   end else begin : g_macros
 `ifdef SYNTHESIS
 

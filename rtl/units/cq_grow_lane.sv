@@ -292,6 +292,20 @@ module cq_grow_lane
     end
   end
 
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [$bits(cq_vertex_t):0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.ring_vertex"));
+    for (int entry = 0; entry < RingDepth; entry++) begin
+      value = ($bits(value))'(cq_sim_pkg::start_word(stream, entry, $bits(value)));
+      ring_vertex[entry] = value[$bits(cq_vertex_t)-1:0];
+      ring_active[entry] = value[$bits(cq_vertex_t)];
+    end
+  end
+`endif
+
   assign query_valid  = query_valid_q;
   assign query_vertex = query_vertex_q;
 

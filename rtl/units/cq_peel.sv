@@ -378,6 +378,17 @@ module cq_peel
     if (queue_push) queue_q[queue_write] <= queue_push_data;
   end
 
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.queue_q"));
+    for (int entry = 0; entry < CheckDepth; entry++) begin
+      queue_q[entry] = ($bits(check_t))'(cq_sim_pkg::start_word(stream, entry, $bits(check_t)));
+    end
+  end
+`endif
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_write <= '0;
@@ -417,6 +428,20 @@ module cq_peel
       slot_layer[start_slot] <= head.vertex.layer;
     end
   end
+
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [VERTEX_W+LAYER_W-1:0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.slot_root"));
+    for (int slot = 0; slot < Slots; slot++) begin
+      value = ($bits(value))'(cq_sim_pkg::start_word(stream, slot, $bits(value)));
+      slot_root[slot] = value[VERTEX_W-1:0];
+      slot_layer[slot] = value[VERTEX_W+:LAYER_W];
+    end
+  end
+`endif
 
   // ===========================================================================
   // Release

@@ -359,6 +359,22 @@ module cq_peel_tree
     end
   end
 
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [VERTEX_W+3*SIZE_W-1:0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.slot_base"));
+    for (int slot = 0; slot < Slots; slot++) begin
+      value              = ($bits(value))'(cq_sim_pkg::start_word(stream, slot, $bits(value)));
+      slot_base[slot]    = value[VERTEX_W-1:0];
+      slot_head[slot]    = value[VERTEX_W+:SIZE_W];
+      slot_tail[slot]    = value[VERTEX_W+SIZE_W+:SIZE_W];
+      slot_written[slot] = value[VERTEX_W+2*SIZE_W+:SIZE_W];
+    end
+  end
+`endif
+
   // Open vertices, from expansion until every edge of the vertex is resolved
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -587,6 +603,20 @@ module cq_peel_tree
       pending_full_q[pending_answer] <= lookup_rsp_full;
     end
   end
+
+`ifdef VERILATOR
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [$bits(pending_t)+LOCAL_EDGES-1:0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.pending_q"));
+    for (int entry = 0; entry < PendingDepth; entry++) begin
+      value                 = ($bits(value))'(cq_sim_pkg::start_word(stream, entry, $bits(value)));
+      pending_q[entry]      = value[$bits(pending_t)-1:0];
+      pending_full_q[entry] = value[$bits(pending_t)+:LOCAL_EDGES];
+    end
+  end
+`endif
 
   // ===========================================================================
   // Edge tokens

@@ -9,7 +9,8 @@ VERILATOR ?= verilator
 
 SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 
-RTL := $(ROOT)/rtl/common/cq_sram_pkg.sv \
+RTL := $(ROOT)/rtl/common/cq_sim_pkg.sv \
+       $(ROOT)/rtl/common/cq_sram_pkg.sv \
        $(ROOT)/rtl/common/cq_sram_2p.sv \
        $(ROOT)/rtl/common/cq_fifo.sv \
        $(ROOT)/rtl/check/cq_fifo_check.sv \

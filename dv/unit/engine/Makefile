@@ -12,6 +12,7 @@ UNITS   := cq_graph cq_uf cq_grow cq_peel
 # Sub-modules are found by name in the unit and common folders, so the bench
 # does not depend on how each unit is split into files.
 SOURCES := $(ROOT)/rtl/cq_pkg.sv \
+           $(ROOT)/rtl/common/cq_sim_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_pkg.sv \
            $(wildcard $(ROOT)/rtl/units/*_pkg.sv) \
            $(ROOT)/rtl/if/cq_bank_if.sv \

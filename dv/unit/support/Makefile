@@ -7,6 +7,7 @@ BUILD     := $(ROOT)/build/unit_support
 VERILATOR ?= verilator
 
 SOURCES := $(ROOT)/rtl/cq_pkg.sv \
+           $(ROOT)/rtl/common/cq_sim_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_pkg.sv \
            $(ROOT)/rtl/units/cq_grow_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_2p.sv \

@@ -9,6 +9,7 @@ VERILATOR ?= verilator
 # Sub-modules are found by name in the unit and common folders, so the bench
 # does not depend on how the unit is split into files.
 SOURCES := $(ROOT)/rtl/cq_pkg.sv \
+           $(ROOT)/rtl/common/cq_sim_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_pkg.sv \
            $(wildcard $(ROOT)/rtl/units/*_pkg.sv) \
            $(ROOT)/rtl/if/cq_uf_if.sv \

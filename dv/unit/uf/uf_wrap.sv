@@ -75,23 +75,6 @@ module uf_wrap
   );
 
   // ---------------------------------------------------------------------------
-  // Random RAM contents
-  // ---------------------------------------------------------------------------
-  // Random reset in Verilator gives every word of an unpacked array the same
-  // value, so each word of the root table is filled here with its own. Words
-  // of the first generation that the reset sweep misses then show up as
-  // members.
-  for (genvar bank = 0; bank < cq_uf_pkg::UF_BANKS; bank++) begin : g_fill
-    initial begin
-      for (int word = 0; word < cq_uf_pkg::UF_BANK_WORDS; word++) begin
-        u_uf.g_bank[bank].u_bank.u_ram.g_array.memory[word] = cq_uf_pkg::UF_DATA_W'({
-          $urandom, $urandom
-        });
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
   assign uf_if.decode_start = decode_start;
