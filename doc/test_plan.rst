@@ -57,8 +57,16 @@ except those for the shared blocks and the support table.
 Every run uses a fixed seed and starts from random initial state
 (``+verilator+rand+reset+2`` on a build with ``--x-initial unique
 --x-assign unique``), with assertions on. Random reset gives every word of
-one unpacked array the same value, so the root table testbench fills each
-word of its RAMs with a value of its own before reset. The bound checkers in
+one unpacked array the same value, so in every Verilator build each word of
+a RAM starts from a value of its own. The behavioural array of
+``cq_sram_2p``, the storage of ``cq_fifo`` and the unreset entry arrays of
+``cq_grow_lane``, ``cq_peel`` and ``cq_peel_tree`` are filled at time zero
+from ``cq_sim_pkg``, with values that depend only on the start seed and
+the instance name. The start seed is taken from ``+cq_start_seed=N``, or
+else from the Verilator seed of the run (``+verilator+seed+N``), or is 0,
+and every run prints it as ``RAM start seed``. The fills are compiled only
+under ``VERILATOR``, so synthesis and the formal proofs, which read the
+wrappers without ``SYNTHESIS``, do not see them. The bound checkers in
 ``rtl/check`` are part of every build. A failing test stays in the
 regression and is reported. In every top-level test the harness checks the
 APB wait state and the port levels after a reset edge given in the
@@ -210,6 +218,14 @@ also run in the coverage build.
      - Distance 17 at 0.3% noise with the first beat in the first cycle
        after reset and one round per 96 cycles. No round may be dropped and
        OVERRUN must stay clear.
+   * - ``random_start_d17``
+     - 17
+     - Three power-ons of the block, each from its own random register and
+       RAM contents. The first runs on the seeds of the run, the other two
+       on seeds drawn from the test seed and printed in the log. Each
+       streams 80 rounds at 0.3% noise from the first cycle after reset,
+       one round per 96 cycles, and every record must match the model with
+       none dropped.
 
 Both stall tests keep TREADY low in a fifth of the cycles, and in half of
 them from the round before each switch to twelve rounds after it. TREADY is

@@ -1576,6 +1576,61 @@ void start_after_reset_d17(Harness& h) {
   if (dropped != 0) h.fail("CNT_DROPPED reads " + std::to_string(dropped));
 }
 
+// -----------------------------------------------------------------------------
+// Random start state
+// -----------------------------------------------------------------------------
+constexpr uint64_t RANDOM_START_LIMIT = 600000;
+
+// A stream from the first cycle after reset, one round per 96 cycles, with
+// every record compared with the model and none dropped
+void random_start_stream(Harness& h, uint64_t noise_seed) {
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, noise_seed);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+
+  h.reset(4);
+  h.set_next_slot(h.cycle());
+  const uint32_t first = 1 + h.random.below(100000);
+  uint32_t round = first;
+  for (int segment = 0; segment < 2; segment++) send_segment(h, noise, round, 40);
+  finish(h, 200000);
+
+  if (h.scoreboard.compared() != round - first)
+    h.fail(std::to_string(h.scoreboard.compared()) + " records compared for " + std::to_string(round - first) +
+           " rounds");
+}
+
+// Three power-ons, each from its own random register and RAM contents. The
+// first runs on the seeds of the run, the other two on seeds drawn from the
+// test seed and printed with them.
+void random_start_d17(Harness& h) {
+  h.note("power-on 0 on the seeds of the run");
+  random_start_stream(h, 51);
+  h.note("power-on 0: " + std::to_string(h.scoreboard.compared()) + " records bit-exact");
+
+  for (int power_on = 1; power_on < 3; power_on++) {
+    const uint32_t verilator_seed = 1 + h.random.below(1u << 30);
+    const uint32_t ram_seed = h.random.below(1u << 30);
+    const std::string text[4] = {"Vcq_top", "+verilator+rand+reset+2",
+                                 "+verilator+seed+" + std::to_string(verilator_seed),
+                                 "+cq_start_seed=" + std::to_string(ram_seed)};
+    char* arguments[4];
+    for (int i = 0; i < 4; i++) arguments[i] = const_cast<char*>(text[i].c_str());
+    h.note("power-on " + std::to_string(power_on) + " with " + text[2] + " " + text[3]);
+
+    Harness fresh(4, arguments, h.random.bits(), RANDOM_START_LIMIT);
+    try {
+      random_start_stream(fresh, 51 + power_on);
+    } catch (const std::exception& error) {
+      h.fail("power-on " + std::to_string(power_on) + ": " + error.what() + "\n" + fresh.register_snapshot());
+    }
+    h.note("power-on " + std::to_string(power_on) + ": " + std::to_string(fresh.scoreboard.compared()) +
+           " records bit-exact");
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_list() {
@@ -1609,6 +1664,7 @@ const std::vector<TestCase>& test_list() {
       {"arm_status_claim_d5",      5,  127, 300000,  arm_status_claim_d5},
       {"stall_smallest_window_d17", 17, 128, 3000000, stall_smallest_window_d17},
       {"start_after_reset_d17",    17, 129, 3000000, start_after_reset_d17},
+      {"random_start_d17",         17, 130, RANDOM_START_LIMIT, random_start_d17},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
