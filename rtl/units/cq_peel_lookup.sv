@@ -231,4 +231,21 @@ module cq_peel_lookup
   assign token_due = token_q[TokenStages-1];
   assign busy = (pending_count != '0) || request_valid_q;
 
+`ifdef VERILATOR
+  // ===========================================================================
+  // Simulation start state
+  // ===========================================================================
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [$bits(pending_t)+$bits(edge_mask_t)-1:0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.pending_q"));
+    for (int entry = 0; entry < PendingDepth; entry++) begin
+      value                 = ($bits(value))'(cq_sim_pkg::start_word(stream, entry, $bits(value)));
+      pending_q[entry]      = value[$bits(pending_t)-1:0];
+      pending_full_q[entry] = value[$bits(pending_t)+:$bits(edge_mask_t)];
+    end
+  end
+`endif
+
 endmodule

@@ -235,4 +235,22 @@ module cq_peel_schedule
   assign head_last  = head.last;
   assign head_layer = head.vertex.layer;
 
+`ifdef VERILATOR
+  // ===========================================================================
+  // Simulation start state
+  // ===========================================================================
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.queue_q"));
+    for (int entry = 0; entry < CheckDepth; entry++) begin
+      queue_q[entry] = ($bits(check_t))'(cq_sim_pkg::start_word(stream, entry, $bits(check_t)));
+    end
+    stream = cq_sim_pkg::start_stream($sformatf("%m.slot_root"));
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_root[slot] = VERTEX_W'(cq_sim_pkg::start_word(stream, slot, VERTEX_W));
+    end
+  end
+`endif
+
 endmodule

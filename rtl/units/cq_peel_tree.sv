@@ -570,4 +570,23 @@ module cq_peel_tree
       || lookup_busy || (tokens_in_flight != '0)
       || append_pop_valid || wait_pop_valid || complete_pop_valid || visit_write_busy;
 
+`ifdef VERILATOR
+  // ===========================================================================
+  // Simulation start state
+  // ===========================================================================
+  // Random start words, as in cq_sram_2p
+  initial begin
+    longint unsigned stream;
+    logic [$bits(index_t)+3*$bits(count_t)-1:0] value;
+    stream = cq_sim_pkg::start_stream($sformatf("%m.slot_base"));
+    for (int slot = 0; slot < Slots; slot++) begin
+      value              = ($bits(value))'(cq_sim_pkg::start_word(stream, slot, $bits(value)));
+      slot_base[slot]    = value[$bits(index_t)-1:0];
+      slot_head[slot]    = value[$bits(index_t)+:$bits(count_t)];
+      slot_tail[slot]    = value[$bits(index_t)+$bits(count_t)+:$bits(count_t)];
+      slot_written[slot] = value[$bits(index_t)+2*$bits(count_t)+:$bits(count_t)];
+    end
+  end
+`endif
+
 endmodule

@@ -15,7 +15,8 @@ SRAM_MODELS := $(ROOT)/dv/sram/sram_models.f
 SRAM_FILES  := $(ROOT)/dv/sram/cq_sram_2p_macro_model.sv $(wildcard $(ROOT)/dv/sram/RM_IHPSG13_*.sv)
 MODEL_TB    := $(ROOT)/dv/sram/sram_model_tb.sv
 
-RTL := $(ROOT)/rtl/common/cq_sram_pkg.sv \
+RTL := $(ROOT)/rtl/common/cq_sim_pkg.sv \
+       $(ROOT)/rtl/common/cq_sram_pkg.sv \
        $(ROOT)/rtl/common/cq_sram_2p.sv \
        $(ROOT)/rtl/common/cq_fifo.sv \
        $(ROOT)/rtl/check/cq_fifo_check.sv \
