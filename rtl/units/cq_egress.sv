@@ -105,7 +105,9 @@ module cq_egress
   // beat_ready comes from a flop and not from m_axis_tready.
   logic                    out_valid_q;
   logic                    out_last_q;
-  out_beat_t               out_q;
+  logic      [ BEAT_W-1:0] out_data_q;
+  logic                    out_bank_q;
+  out_beat_t               out_next;
   out_beat_t               skid_q;
   logic      [STAMP_W-1:0] skid_stamp_q;
   logic      [STAMP_W-1:0] latency_q;
@@ -117,6 +119,7 @@ module cq_egress
   assign out_open   = !out_valid_q || m_axis_tready;
   assign out_load   = out_open && (skid_valid_q || beat_fire);
   assign load_stamp = skid_valid_q ? skid_stamp_q : header.round.stamp;
+  assign out_next   = skid_valid_q ? skid_q : beat_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,13 +138,14 @@ module cq_egress
     if (!rst_n) begin
       out_last_q <= 1'b0;
     end else if (out_load) begin
-      out_last_q <= skid_valid_q ? skid_q.last : beat_in.last;
+      out_last_q <= out_next.last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      out_q <= skid_valid_q ? skid_q : beat_in;
+      out_data_q <= out_next.data;
+      out_bank_q <= out_next.bank;
     end
     if (beat_fire && !out_open) begin
       skid_q       <= beat_in;
@@ -151,7 +155,7 @@ module cq_egress
 
   // TVALID falls in the cycle after the reset edge, which cuts off a record
   assign m_axis_tvalid = out_valid_q;
-  assign m_axis_tdata  = out_q.data;
+  assign m_axis_tdata  = out_data_q;
   assign m_axis_tlast  = out_last_q;
   assign out_fire      = m_axis_tvalid && m_axis_tready;
 
@@ -170,7 +174,7 @@ module cq_egress
   end
 
   assign arm_if.retire         = out_fire && out_last_q;
-  assign arm_if.retire_bank    = out_q.bank;
+  assign arm_if.retire_bank    = out_bank_q;
   assign status_if.record_sent = out_fire && out_last_q;
   assign status_if.latency     = latency_q;
 
