@@ -61,6 +61,9 @@ PROOF_UNITS = {
         "rtl/common/cq_fifo.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
         "rtl/units/cq_uf_bank.sv", "rtl/units/cq_uf_walker.sv", "rtl/units/cq_uf_commit.sv",
         "rtl/units/cq_uf.sv"]),
+    "peel_marks": ("cq_peel_marks", [
+        "rtl/cq_pkg.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
+        "rtl/units/cq_peel_marks.sv"]),
 }
 
 # Row: unit, unchanged modules kept as black boxes, nets that are no cut
@@ -71,9 +74,16 @@ PROOF_UNITS = {
 # m46 reads one entry past a packed array. That read returns x, and an if
 # whose condition is x takes its else branch, as a zero does. The proof holds
 # for that reading, not for a synthesis tool free to pick any value.
+#
+# m60 writes one entry past an unpacked array, which the language ignores.
+# Verilator folds that write onto entry 0 and the engine bench then fails,
+# so the row is proved equivalent instead of counted as killed. The RAM
+# wrapper is read, not black-boxed, because a black box takes the default
+# width.
 PROOFS = {
     "m16": ("status", [], ["read_value", "mapped"], False),
     "m41": ("uf", ["cq_uf_walker", "cq_uf_commit", "cq_sram_2p"], [], False),
+    "m60": ("peel_marks", [], [], False),
     "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_commit"], [], True),
 }
 
