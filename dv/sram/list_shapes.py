@@ -23,7 +23,7 @@ def shapes_of(root, distance, verilator):
     """Return {(words, width): instance count} for one build."""
     with tempfile.TemporaryDirectory() as folder:
         command = [verilator, "--json-only", "--top-module", "cq_top",
-                   "-f", f"rtl/cq_d{distance}.f", "--Mdir", folder]
+                   "rtl/common/cq_sim_pkg.sv", "-f", f"rtl/cq_d{distance}.f", "--Mdir", folder]
         result = subprocess.run(command, cwd=root, capture_output=True, text=True)
         if result.returncode != 0:
             sys.exit(f"elaboration of d{distance} failed:\n{result.stderr}")

@@ -91,7 +91,9 @@ def reuse(logs, distance, index, rounds):
         return None
     job = {"name": chunk_name(distance, index), "distance": distance, "path": path, "returncode": 0}
     result, _ = read_counts(job)
-    if result is None or result["seed"] != SEED_BASE + SEED_STEP * index + distance or result["rounds"] != rounds:
+    # a run ends on a whole patch of 10d rounds, so it may pass the rounds asked
+    if (result is None or result["seed"] != SEED_BASE + SEED_STEP * index + distance
+            or not rounds <= result["rounds"] < rounds + 10 * distance):
         return None
     return result
 

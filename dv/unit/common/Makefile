@@ -104,7 +104,7 @@ $(BUILD)/macro/Vcommon_tb: $(RTL) $(BENCH) $(SRAM_MODELS) $(SRAM_FILES)
 $(BUILD)/shapes/Vsram_shapes_tb: $(RTL) $(SHAPES_BENCH) sram_shapes.svh $(SRAM_MODELS) $(SRAM_FILES)
 	mkdir -p $(BUILD)/shapes
 	cd $(ROOT) && $(VERILATOR) $(SHAPES_FLAGS) $(MACRO_FLAGS) --Mdir $(BUILD)/shapes \
-	  rtl/common/cq_sram_pkg.sv rtl/common/cq_sram_2p.sv $(SHAPES_BENCH)
+	  rtl/common/cq_sim_pkg.sv rtl/common/cq_sram_pkg.sv rtl/common/cq_sram_2p.sv $(SHAPES_BENCH)
 
 $(BUILD)/sram_model/Vsram_model_tb: $(SRAM_MODELS) $(SRAM_FILES) $(MODEL_TB)
 	mkdir -p $(BUILD)/sram_model
