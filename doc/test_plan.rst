@@ -595,17 +595,21 @@ the true error.
 ``make accuracy-long`` runs the model alone, split into runs with seeds of
 their own that share three cores (``ACCURACY_LONG_JOBS``). The plan
 ``ACCURACY_LONG_PLAN`` gives each distance as distance:runs:rounds, by
-default ``5:1:1000000 9:10:3000000 13:8:1950000``. The counts of a distance
-are summed before its interval is taken. The target fails when a run does
-not pass or prints no count. The default plan took 4,817 s on three cores of
-a shared machine, so it runs outside CI.
+default ``5:1:1000000 9:14:3000000 13:16:1950000``. Run i of a distance
+has the seed 100000 + 1000 i + d, so a longer plan repeats the runs of a
+shorter one and adds runs. With ``ACCURACY_LONG_RESUME=1`` a run whose log
+already ends with its pass line for the same seed and length is counted
+from that log instead of being run again. The counts of a distance are
+summed before its interval is taken. The target fails when a run does not
+pass or prints no count. The default plan takes about three hours on three
+cores of a shared machine, so it runs outside CI.
 
-The model figures of this revision are listed below. The fall from d = 5 to
-9 is shown. The rate at d = 13 is lower than at d = 9, but the intervals
-overlap, so the fall from 9 to 13 is not shown at 95% confidence. At the
-measured rates it needs about 4e7 rounds at d = 9 and 3e7 at d = 13
-(``ACCURACY_LONG_PLAN="5:1:1000000 9:14:3000000 13:16:1950000"``), about
-two hours on three cores.
+The model figures of this revision are listed below, from the default
+plan. The runs of the first ten seeds at d = 9 and the first eight at
+d = 13 were made twice, the second time through
+``ACCURACY_LONG_RESUME=1`` after a shorter plan, and gave the same counts.
+The fall from d = 5 to 9 and from 9 to 13 is shown at 95% confidence,
+because the upper bound at d = 13 lies below the lower bound at d = 9.
 
 .. list-table:: Model accuracy at 0.3% noise
    :header-rows: 1
@@ -624,16 +628,16 @@ two hours on three cores.
      - 1.12e-4 to 1.59e-4
      - ``accuracy-long``
    * - 9
-     - 30,000,600
-     - 15
-     - 5.0e-7
-     - 2.80e-7 to 8.25e-7
+     - 42,000,840
+     - 22
+     - 5.24e-7
+     - 3.28e-7 to 7.93e-7
      - ``accuracy-long``
    * - 13
-     - 15,600,000
+     - 31,200,000
      - 1
-     - 6.4e-8
-     - 1.6e-9 to 3.57e-7
+     - 3.21e-8
+     - 8.1e-10 to 1.79e-7
      - ``accuracy-long``
 
 The RTL runs of this revision, measured by ``make accuracy``, are listed
