@@ -3,8 +3,10 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -29,6 +31,8 @@ constexpr int KIDX_W       = 4;
 constexpr int VERTEX_W     = 13;
 constexpr int SIZE_W       = 14;
 constexpr int BANKS        = 8;
+constexpr int TABLE_DEPTH  = 64;
+constexpr int PORTS        = LANES + 1;
 
 enum Op { UF_FIND = 0, UF_DEFECT = 1, UF_UNION = 2, UF_BOUNDARY = 3 };
 
@@ -101,6 +105,7 @@ struct Response {
   bool      joined = false;
   int       delta  = 0;
   uint64_t  taken  = 0;
+  uint64_t  bound  = 0;
 };
 
 class RootTable {
@@ -214,6 +219,17 @@ class RootTable {
 
   int root_of(int addr) { return member(addr) ? find(addr) : -1; }
 
+  // Links from a vertex to its root, with no halving
+  int depth(int addr) {
+    if (!member(addr)) return 0;
+    int links = 0;
+    while (nodes_[addr].parent != addr) {
+      addr = nodes_[addr].parent;
+      links++;
+    }
+    return links;
+  }
+
   std::vector<Vertex> members() const {
     std::vector<Vertex> list;
     for (const auto& entry : nodes_) list.push_back(entry.second.vertex);
@@ -282,7 +298,133 @@ class Bench {
   uint64_t        wraps  = 0;
   uint64_t        held_cycles = 0;
 
+  // Per-test figures of progress and load
+  struct Figures {
+    uint64_t latency = 0;
+    int      deepest = 0;
+    size_t   flight  = 0;
+    uint64_t offers  = 0;
+    uint64_t stalls  = 0;
+  };
+  Figures figures;
+
+  // Lane lists and the peel list of a burst, peel port last
+  using Ports = std::array<std::vector<Request>, PORTS>;
+
   int generation_limit() const { return static_cast<int>(dut_->generation_limit); }
+
+  // Bound on acceptance to response. A lone find takes 6 cycles plus 4 per
+  // link, and a request can wait behind every older entry of the table, each
+  // costing as much as the deepest walk named so far in the test.
+  uint64_t progress_bound() const { return (TABLE_DEPTH + 1) * (6 + 4 * static_cast<uint64_t>(figures.deepest)); }
+
+  void start_decode(RootTable& table) {
+    dut_->decode_start = 1;
+    tick();
+    dut_->decode_start = 0;
+    table.clear();
+  }
+
+  // Lane requests taken in list order, no peel finds
+  bool send(const std::vector<Request>& lane, RootTable& table) {
+    Rate rate;
+    return drive(lane, {}, table, 0.0, rate);
+  }
+
+  // Every port runs its own list. A free port offers its next request unless
+  // it draws an idle cycle, and holds it stable until ready. The ports are
+  // not kept in step, so acceptance order across ports is left to the unit.
+  bool burst(const Ports& ports, RootTable& table, double idle, int tail = 16) {
+    std::array<size_t, PORTS>               next{};
+    std::array<bool, PORTS>                 offer{};
+    std::array<std::deque<Response>, PORTS> wait;
+    std::uniform_real_distribution<double>  uniform(0, 1);
+    uint64_t quiet = 0;
+
+    auto pending = [&]() {
+      for (int p = 0; p < PORTS; p++)
+        if (next[p] < ports[p].size() || offer[p] || !wait[p].empty()) return true;
+      return false;
+    };
+
+    while (pending()) {
+      if (stop_cycle != 0 && cycle >= stop_cycle) {
+        stopped = true;
+        idle_inputs();
+        return false;
+      }
+
+      for (int p = 0; p < PORTS; p++)
+        if (!offer[p] && next[p] < ports[p].size() && uniform(rng) >= idle) offer[p] = true;
+
+      // ready with every valid low, then with the offers
+      idle_inputs();
+      settle();
+      int ready_alone = ready_bits();
+      uint64_t valid = 0;
+      for (int l = 0; l < LANES; l++) {
+        if (!offer[l]) continue;
+        valid |= uint64_t{1} << l;
+        put_lane(l, ports[l][next[l]]);
+      }
+      dut_->lane_valid = static_cast<uint8_t>(valid);
+      dut_->peel_valid = offer[LANES];
+      if (offer[LANES]) put_peel(ports[LANES][next[LANES]]);
+      settle();
+      int ready = ready_bits();
+      if (ready != ready_alone)
+        report("ready " + std::to_string(ready_alone) + " with valid low, " + std::to_string(ready) + " with offers");
+      if (ready != 0 && ready != (1 << PORTS) - 1) report("ports disagree on ready: " + std::to_string(ready));
+
+      bool progress = false;
+      for (int l = 0; l < LANES; l++) {
+        if (!get_field(dut_->lane_rsp_valid, l, 1)) continue;
+        retire("lane " + std::to_string(l), wait[l], lane_seen(l));
+        progress = true;
+      }
+      if (dut_->peel_rsp_valid) {
+        retire("peel", wait[LANES], peel_seen());
+        progress = true;
+      }
+
+      bool offered = false, stalled = false;
+      for (int p = 0; p < PORTS; p++) {
+        if (!offer[p]) continue;
+        offered = true;
+        if (!((ready >> p) & 1)) {
+          stalled = true;
+          continue;
+        }
+        Request req = ports[p][next[p]++];
+        if (p == LANES) req = Request{UF_FIND, req.a, req.a, 0};
+        wait[p].push_back(accept(table, req));
+        offer[p] = false;
+        progress = true;
+      }
+      size_t flight = 0;
+      for (const auto& queue : wait) flight += queue.size();
+      figures.flight = std::max(figures.flight, flight);
+      figures.offers += offered ? 1 : 0;
+      figures.stalls += stalled ? 1 : 0;
+      tick();
+
+      quiet = progress ? 0 : quiet + 1;
+      if (quiet > 5000) {
+        report("no progress for 5000 cycles");
+        idle_inputs();
+        return false;
+      }
+    }
+    idle_inputs();
+
+    // no response may follow the last one
+    for (int n = 0; n < tail; n++) {
+      settle();
+      if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
+      tick();
+    }
+    return true;
+  }
 
   void reset() {
     idle_inputs();
@@ -399,6 +541,28 @@ class Bench {
     dut_->peel_addr  = req.a.addr;
   }
 
+  int ready_bits() const { return (dut_->lane_ready & ((1 << LANES) - 1)) | (dut_->peel_ready ? 1 << LANES : 0); }
+
+  // The path named by a request is measured before it takes effect
+  Response accept(RootTable& table, const Request& req) {
+    int links = table.depth(req.a.addr);
+    if (req.op == UF_UNION) links = std::max(links, table.depth(req.b.addr));
+    figures.deepest = std::max(figures.deepest, links);
+    uint64_t bound = progress_bound();
+    Response rsp = table.apply(req.op, req.a, req.b, req.edge);
+    rsp.taken = cycle;
+    rsp.bound = bound;
+    return rsp;
+  }
+
+  void check_latency(const std::string& port, const Response& rsp) {
+    uint64_t latency = cycle - rsp.taken;
+    figures.latency = std::max(figures.latency, latency);
+    if (latency > rsp.bound)
+      report(port + " " + op_name(rsp.op) + " a=" + std::to_string(rsp.a.addr) + " answered after " +
+             std::to_string(latency) + " cycles, bound " + std::to_string(rsp.bound));
+  }
+
   struct Seen {
     bool member, defect, parity, boundary, anchor_valid, joined;
     int  root, size, anchor_layer, anchor_row, anchor_k, anchor_addr, anchor_edge, lowest_layer, delta;
@@ -490,6 +654,16 @@ class Bench {
     }
   }
 
+  void retire(const std::string& port, std::deque<Response>& queue, const Seen& seen) {
+    if (queue.empty()) {
+      report(port + " response without request");
+      return;
+    }
+    compare(port, queue.front(), seen);
+    check_latency(port, queue.front());
+    queue.pop_front();
+  }
+
   // Each free lane takes the next lane request when it offers, lane 0 first.
   // Requests accepted in one cycle are applied to the reference in port
   // order, the peel port last, which is the order the unit must follow.
@@ -555,6 +729,7 @@ class Bench {
         if (lane_wait[l].empty()) report("lane " + std::to_string(l) + " response without request");
         else {
           compare("lane " + std::to_string(l), lane_wait[l].front(), lane_seen(l));
+          check_latency("lane " + std::to_string(l), lane_wait[l].front());
           rate.latency += cycle - lane_wait[l].front().taken;
           lane_wait[l].pop_front();
         }
@@ -564,6 +739,7 @@ class Bench {
         if (peel_wait.empty()) report("peel response without request");
         else {
           compare("peel", peel_wait.front(), peel_seen());
+          check_latency("peel", peel_wait.front());
           rate.latency += cycle - peel_wait.front().taken;
           peel_wait.pop_front();
         }
@@ -572,8 +748,7 @@ class Bench {
       for (int l = 0; l < LANES; l++) {
         if (lane_offer[l] && get_field(dut_->lane_ready, l, 1)) {
           const Request& req = lane_req[l];
-          lane_wait[l].push_back(table.apply(req.op, req.a, req.b, req.edge));
-          lane_wait[l].back().taken = cycle;
+          lane_wait[l].push_back(accept(table, req));
           lane_offer[l] = false;
           progress = true;
           rate.requests++;
@@ -581,12 +756,14 @@ class Bench {
       }
       if (peel_offer && dut_->peel_ready) {
         const Request& req = peel[peel_next++];
-        peel_wait.push_back(table.apply(UF_FIND, req.a, req.a, 0));
-        peel_wait.back().taken = cycle;
+        peel_wait.push_back(accept(table, Request{UF_FIND, req.a, req.a, 0}));
         peel_offer = false;
         progress = true;
         rate.requests++;
       }
+      size_t flight = peel_wait.size();
+      for (const auto& queue : lane_wait) flight += queue.size();
+      figures.flight = std::max(figures.flight, flight);
       tick();
 
       quiet = progress ? 0 : quiet + 1;
@@ -870,6 +1047,255 @@ Bench::Plan make_after_cut(std::mt19937_64& rng, std::vector<Vertex> vertices) {
   return plan;
 }
 
+// -----------------------------------------------------------------------------
+// Deep forests
+// -----------------------------------------------------------------------------
+// Every union of the build names two roots of equal size, so no walk of the
+// build follows a link and no path is halved before the test walks it. A
+// group of 2^height members ends as one tree of that height.
+std::vector<Request> binomial_unions(const std::vector<std::vector<Vertex>>& trees, int height) {
+  std::vector<Request> unions;
+  std::vector<std::vector<Vertex>> roots = trees;
+  for (int level = 0; level < height; level++) {
+    size_t step = size_t{1} << level;
+    for (auto& root : roots) {
+      for (size_t i = 0; i + step < root.size(); i += 2 * step) {
+        unions.push_back(Request{UF_UNION, root[i], root[i + step], 0});
+        if (root[i + step].addr < root[i].addr) root[i] = root[i + step];
+      }
+    }
+  }
+  return unions;
+}
+
+struct Forest {
+  std::vector<std::vector<Vertex>> trees;
+  std::vector<Vertex>              members;
+  std::vector<Vertex>              spare;
+  std::vector<Request>             defects;
+  std::vector<Request>             unions;
+  std::map<int, int>               tree_of;
+};
+
+Forest plant(std::mt19937_64& rng, int trees, int height) {
+  std::vector<Vertex> live = live_vertices(static_cast<int>(rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+  std::shuffle(live.begin(), live.end(), rng);
+  Forest forest;
+  size_t size = size_t{1} << height;
+  size_t used = 0;
+  for (int t = 0; t < trees; t++) {
+    forest.trees.emplace_back(live.begin() + used, live.begin() + used + size);
+    used += size;
+    for (const Vertex& v : forest.trees.back()) {
+      forest.defects.push_back(Request{UF_DEFECT, v, v, 0});
+      forest.members.push_back(v);
+      forest.tree_of[v.addr] = t;
+    }
+  }
+  forest.unions = binomial_unions(forest.trees, height);
+  forest.spare.assign(live.begin() + used, live.end());
+  return forest;
+}
+
+bool grow(Bench& bench, RootTable& table, const Forest& forest) {
+  return bench.send(forest.defects, table) && bench.send(forest.unions, table);
+}
+
+// Ties are shuffled, so equally deep vertices of all trees interleave
+std::vector<Vertex> deepest_first(std::mt19937_64& rng, RootTable& table, std::vector<Vertex> list) {
+  std::shuffle(list.begin(), list.end(), rng);
+  std::stable_sort(list.begin(), list.end(),
+                   [&table](const Vertex& x, const Vertex& y) { return table.depth(x.addr) > table.depth(y.addr); });
+  return list;
+}
+
+// Round robin over the ports first to last - 1
+void deal(const std::vector<Request>& list, int first, int last, Bench::Ports& ports) {
+  for (size_t n = 0; n < list.size(); n++) ports[first + n % (last - first)].push_back(list[n]);
+}
+
+std::vector<Request> finds_of(const std::vector<Vertex>& list) {
+  std::vector<Request> finds;
+  for (const Vertex& v : list) finds.push_back(Request{UF_FIND, v, v, 0});
+  return finds;
+}
+
+// Finds on every vertex, shuffled over all five ports
+Bench::Ports readback(std::mt19937_64& rng, std::vector<Vertex> list) {
+  std::shuffle(list.begin(), list.end(), rng);
+  Bench::Ports ports;
+  deal(finds_of(list), 0, PORTS, ports);
+  return ports;
+}
+
+std::vector<Vertex> joined(const std::vector<Vertex>& x, const std::vector<Vertex>& y) {
+  std::vector<Vertex> list = x;
+  list.insert(list.end(), y.begin(), y.end());
+  return list;
+}
+
+// Cycles through a list, deepest first
+struct Cursor {
+  const std::vector<Vertex>& list;
+  size_t                     next = 0;
+  const Vertex& take() { return list[next++ % list.size()]; }
+};
+
+// -----------------------------------------------------------------------------
+// Bursts
+// -----------------------------------------------------------------------------
+// Finds on the deepest members from every port in every cycle. Non-members
+// are spread through the list.
+Bench::Ports pool_finds(std::mt19937_64& rng, RootTable& table, const Forest& forest, int spare) {
+  std::vector<Vertex> list = deepest_first(rng, table, forest.members);
+  for (int n = 0; n < spare; n++)
+    list.insert(list.begin() + static_cast<long>(rng() % list.size()), forest.spare[rng() % forest.spare.size()]);
+  Bench::Ports ports;
+  deal(finds_of(list), 0, PORTS, ports);
+  return ports;
+}
+
+// Unions of two deep members, of other trees or of the same tree, mixed with
+// boundaries and finds on the lanes and deep finds on the peel port
+Bench::Ports pool_unions(std::mt19937_64& rng, RootTable& table, const Forest& forest, int per_port) {
+  std::vector<Vertex> deep = deepest_first(rng, table, forest.members);
+  Cursor cursor{deep};
+  Bench::Ports ports;
+  for (int n = 0; n < per_port; n++) {
+    for (int l = 0; l < LANES; l++) {
+      const Vertex& a = cursor.take();
+      int roll = static_cast<int>(rng() % 100);
+      if (roll < 50) {
+        ports[l].push_back(Request{UF_UNION, a, cursor.take(), 0});
+      } else if (roll < 65) {
+        const std::vector<Vertex>& tree = forest.trees[forest.tree_of.at(a.addr)];
+        ports[l].push_back(Request{UF_UNION, a, tree[rng() % tree.size()], 0});
+      } else if (roll < 75) {
+        ports[l].push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+      } else {
+        ports[l].push_back(Request{UF_FIND, a, a, 0});
+      }
+    }
+    const Vertex& v = cursor.take();
+    ports[LANES].push_back(Request{UF_FIND, v, v, 0});
+  }
+  return ports;
+}
+
+// Unions on one tall cluster from all lanes. Operand b is a singleton defect,
+// a non-member that joins (or has joined already) or a member of the cluster.
+// The peel port finds members of the cluster meanwhile.
+Bench::Ports union_storm(std::mt19937_64& rng, RootTable& table, const Forest& forest,
+                         const std::vector<Vertex>& singles, const std::vector<Vertex>& outside, int per_port) {
+  std::vector<Vertex> deep = deepest_first(rng, table, forest.members);
+  Cursor cursor{deep};
+  const Vertex& root = deep.back();
+  std::vector<Vertex> everyone = joined(joined(deep, singles), outside);
+  Bench::Ports ports;
+  for (int n = 0; n < per_port; n++) {
+    for (int l = 0; l < LANES; l++) {
+      const Vertex& a = cursor.take();
+      int roll = static_cast<int>(rng() % 100);
+      if (roll < 30) ports[l].push_back(Request{UF_UNION, a, singles[rng() % singles.size()], 0});
+      else if (roll < 55) ports[l].push_back(Request{UF_UNION, a, outside[rng() % outside.size()], 0});
+      else if (roll < 75) ports[l].push_back(Request{UF_UNION, a, deep[rng() % deep.size()], 0});
+      else if (roll < 85) ports[l].push_back(Request{UF_UNION, singles[rng() % singles.size()], a, 0});
+      else if (roll < 95) ports[l].push_back(Request{UF_UNION, a, root, 0});
+      else ports[l].push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+    }
+    const Vertex& v = n % 2 ? cursor.take() : everyone[rng() % everyone.size()];
+    ports[LANES].push_back(Request{UF_FIND, v, v, 0});
+  }
+  return ports;
+}
+
+// Groups of five, one request per port, around a non-member j. The lanes of
+// a deep member a walk long while j is read at once, so the join of j is
+// still in flight when the finds and the other unions naming j are taken.
+Bench::Ports joins_in_flight(std::mt19937_64& rng, RootTable& table, const Forest& forest) {
+  std::vector<Vertex> deep = deepest_first(rng, table, forest.members);
+  Cursor cursor{deep};
+  std::vector<Vertex> fresh = forest.spare;
+  std::shuffle(fresh.begin(), fresh.end(), rng);
+  Bench::Ports ports;
+  auto group = [&ports](Request r0, Request r1, Request r2, Request r3, const Vertex& peel) {
+    ports[0].push_back(r0);
+    ports[1].push_back(r1);
+    ports[2].push_back(r2);
+    ports[3].push_back(r3);
+    ports[LANES].push_back(Request{UF_FIND, peel, peel, 0});
+  };
+  auto find = [](const Vertex& v) { return Request{UF_FIND, v, v, 0}; };
+  auto link = [](const Vertex& a, const Vertex& b) { return Request{UF_UNION, a, b, 0}; };
+
+  for (size_t n = 0; n + 2 <= fresh.size() && n < 600; n += 2) {
+    const Vertex& j = fresh[n];
+    const Vertex& x = fresh[n + 1];
+    switch ((n / 2) % 5) {
+      case 0:
+        group(find(j), link(cursor.take(), j), find(j), link(cursor.take(), j), j);
+        break;
+      case 1:
+        group(link(cursor.take(), j), link(cursor.take(), j), link(cursor.take(), j), link(cursor.take(), j), j);
+        break;
+      case 2:
+        // j names operand a right behind its own join, and x joins through j
+        group(link(cursor.take(), j), link(j, x), find(x), link(cursor.take(), x), j);
+        break;
+      case 3:
+        group(find(j), find(j), find(j), link(cursor.take(), j), j);
+        break;
+      case 4:
+        // j and x join different trees, then a union names both
+        group(link(cursor.take(), j), link(cursor.take(), x), link(j, x), find(x), x);
+        break;
+    }
+  }
+  return ports;
+}
+
+// One kind per lane, rotated by the decode count, on a forest with reserved
+// defect vertices. Operand b never names a reserved vertex, so a defect
+// always finds its vertex a non-member. Operand a of a union or boundary is
+// a forest member, because the ports do not keep the list order.
+Bench::Ports mixed_kinds(std::mt19937_64& rng, RootTable& table, const Forest& forest,
+                         const std::vector<Vertex>& reserved, const std::vector<Vertex>& outside, int rotation,
+                         int per_port) {
+  static const Op kinds[4] = {UF_DEFECT, UF_FIND, UF_UNION, UF_BOUNDARY};
+  std::vector<Vertex> deep = deepest_first(rng, table, forest.members);
+  Cursor cursor{deep};
+  auto any = [&]() -> const Vertex& {
+    int roll = static_cast<int>(rng() % 3);
+    if (roll == 0) return cursor.take();
+    if (roll == 1) return reserved[rng() % reserved.size()];
+    return outside[rng() % outside.size()];
+  };
+  Bench::Ports ports;
+  size_t defects = 0;
+  for (int n = 0; n < per_port; n++) {
+    for (int l = 0; l < LANES; l++) {
+      Op kind = kinds[(l + rotation) % 4];
+      if (kind == UF_DEFECT && defects < reserved.size()) {
+        const Vertex& v = reserved[defects++];
+        ports[l].push_back(Request{UF_DEFECT, v, v, 0});
+      } else if (kind == UF_FIND) {
+        const Vertex& v = any();
+        ports[l].push_back(Request{UF_FIND, v, v, 0});
+      } else if (kind == UF_UNION) {
+        const Vertex& a = cursor.take();
+        const Vertex& b = rng() % 2 ? cursor.take() : outside[rng() % outside.size()];
+        ports[l].push_back(Request{UF_UNION, a, b, 0});
+      } else if (kind == UF_BOUNDARY) {
+        const Vertex& a = cursor.take();
+        ports[l].push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6)});
+      }
+    }
+    const Vertex& v = any();
+    ports[LANES].push_back(Request{UF_FIND, v, v, 0});
+  }
+  return ports;
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -878,6 +1304,9 @@ Bench::Plan make_after_cut(std::mt19937_64& rng, std::vector<Vertex> vertices) {
 int main(int argc, char** argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   auto context = std::make_unique<VerilatedContext>();
+
+  // A failed assertion fails the test that was running and the run goes on
+  context->errorLimit(1 << 20);
   context->commandArgs(argc, argv);
   Bench bench(context.get());
   bench.reset();
@@ -901,9 +1330,22 @@ int main(int argc, char** argv) {
   const char* filter_arg = context->commandArgsPlusMatch("test=");
   std::string filter = filter_arg[0] ? std::string(filter_arg).substr(6) : "";
   auto wanted = [&](const std::string& name) { return name.compare(0, filter.size(), filter) == 0; };
+  int assertions_before = 0;
   auto finish = [&](const std::string& name, bool pass) {
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
+    int assertions = context->errorCount() - assertions_before;
+    assertions_before = context->errorCount();
+    if (assertions) std::printf("  %s: %d assertion failures\n", name.c_str(), assertions);
+    pass = pass && assertions == 0;
+    const Bench::Figures& seen = bench.figures;
+    std::printf("  %s: largest latency %llu cycles, bound %llu at %d links, up to %zu requests in flight",
+                name.c_str(), static_cast<unsigned long long>(seen.latency),
+                static_cast<unsigned long long>(bench.progress_bound()), seen.deepest, seen.flight);
+    if (seen.offers)
+      std::printf(", ready low in %llu of %llu offer cycles", static_cast<unsigned long long>(seen.stalls),
+                  static_cast<unsigned long long>(seen.offers));
+    std::printf("\n%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
     outcomes.push_back(Outcome{name, pass});
+    bench.figures = Bench::Figures();
   };
   auto run = [&](const std::string& name, int decodes, int distance, double idle, bool tag_wrap, Shape shape) {
     bool rate = shape != SPLIT;
@@ -1042,6 +1484,150 @@ int main(int argc, char** argv) {
   run("uf_phases_d3", 50, 3, 0.0, false, PHASED);
   run("uf_phases_d5", 50, 5, 0.0, false, PHASED);
   run("uf_phases_d17", 10, 17, 0.0, false, PHASED);
+
+  // ---------------------------------------------------------------------------
+  // Walker load
+  // ---------------------------------------------------------------------------
+  // The bursts below offer on every port in every cycle unless a test adds
+  // idle cycles
+  auto scenario = [&](const std::string& name, int decodes, const std::function<bool(int)>& body) {
+    if (!wanted(name)) return;
+    int errors_before = bench.errors;
+    bool alive = true;
+    for (int n = 0; n < decodes && alive; n++) alive = body(n);
+    finish(name, alive && bench.errors == errors_before);
+  };
+
+  // Deep finds from all five ports, then every vertex read back
+  scenario("uf_pool_finds", 3, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 8, 9);
+    return grow(bench, table, forest) &&
+           bench.burst(pool_finds(bench.rng, table, forest, 200), table, 0.0) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // Unions of two deep operands hold two walks each
+  scenario("uf_pool_unions", 2, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 16, 8);
+    return grow(bench, table, forest) &&
+           bench.burst(pool_unions(bench.rng, table, forest, 600), table, 0.0) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // One cluster of 512 under unions from all lanes
+  scenario("uf_union_storm", 2, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 1, 9);
+    std::vector<Vertex> singles(forest.spare.begin(), forest.spare.begin() + 300);
+    std::vector<Vertex> outside(forest.spare.begin() + 300, forest.spare.begin() + 600);
+    for (const Vertex& v : singles) forest.defects.push_back(Request{UF_DEFECT, v, v, 0});
+    return grow(bench, table, forest) &&
+           bench.burst(union_storm(bench.rng, table, forest, singles, outside, 300), table, 0.0) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // Joins of one non-member named by several requests in flight
+  scenario("uf_joins_in_flight", 2, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 16, 5);
+    return grow(bench, table, forest) &&
+           bench.burst(joins_in_flight(bench.rng, table, forest), table, 0.0) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // Unions and boundaries whose operand a is a non-member answer member low
+  // and change nothing, beside ordinary requests
+  scenario("uf_operand_a_non_member", 1, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 4, 4);
+    if (!grow(bench, table, forest)) return false;
+    Bench::Ports ports;
+    for (int n = 0; n < 8; n++) {
+      const Vertex& outside = forest.spare[2 * n];
+      const Vertex& other   = forest.spare[2 * n + 1];
+      const Vertex& member  = forest.members[bench.rng() % forest.members.size()];
+      ports[0].push_back(Request{UF_UNION, outside, member, 0});
+      ports[1].push_back(Request{UF_BOUNDARY, outside, outside, static_cast<int>(bench.rng() % 6)});
+      ports[2].push_back(Request{UF_UNION, outside, other, 0});
+      ports[3].push_back(Request{UF_FIND, other, other, 0});
+      ports[LANES].push_back(Request{UF_FIND, member, member, 0});
+    }
+    return bench.burst(ports, table, 0.0) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // Defect, find, union and boundary on different lanes in one cycle, with
+  // idle cycles on every port
+  scenario("uf_mixed_kinds", 4, [&](int n) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 32, 6);
+    std::vector<Vertex> reserved(forest.spare.begin(), forest.spare.begin() + 600);
+    std::vector<Vertex> outside(forest.spare.begin() + 600, forest.spare.end());
+    return grow(bench, table, forest) &&
+           bench.burst(mixed_kinds(bench.rng, table, forest, reserved, outside, n, 300), table, 0.3) &&
+           bench.burst(readback(bench.rng, joined(forest.members, forest.spare)), table, 0.0);
+  });
+
+  // Decodes back to back. decode_start follows the last response of the
+  // previous decode at once, and every port offers in the next cycle, with
+  // finds on the previous members among new defects.
+  {
+    std::vector<Vertex> previous;
+    scenario("uf_decode_bursts", 6, [&](int decode) {
+      bench.start_decode(table);
+      std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+      std::vector<std::vector<Vertex>> trees = {{live.begin(), live.begin() + 128},
+                                                {live.begin() + 128, live.begin() + 256}};
+      std::vector<Vertex> members = joined(trees[0], trees[1]);
+
+      Bench::Ports first;
+      for (const Vertex& v : members) first[0].push_back(Request{UF_DEFECT, v, v, 0});
+      std::vector<Vertex> checked = joined(previous, members);
+      std::shuffle(checked.begin(), checked.end(), bench.rng);
+      deal(finds_of(checked), 1, PORTS, first);
+      if (!bench.burst(first, table, 0.0)) return false;
+      if (!bench.send(binomial_unions(trees, 7), table)) return false;
+
+      // deep finds and joins of outside vertices, and no tail before the next start
+      Bench::Ports pressure;
+      std::vector<Vertex> deep = deepest_first(bench.rng, table, members);
+      deal(finds_of(deep), 0, PORTS, pressure);
+      for (int n = 0; n < 64; n++) pressure[2].push_back(Request{UF_UNION, deep[n], live[256 + n], 0});
+      previous = joined(members, std::vector<Vertex>(live.begin() + 256, live.begin() + 320));
+      return bench.burst(pressure, table, 0.0, decode == 5 ? 16 : 0);
+    });
+  }
+
+  // Reset while deep walks are in flight, then a decode whose requests start
+  // in the cycle after decode_start, which comes in the first cycle of
+  // init_done. Vertices of the cut decode must read as non-members.
+  int cut_bursts = 0;
+  scenario("uf_reset_burst", 12, [&](int trial) {
+    bench.reset();
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 8, 7);
+    if (!grow(bench, table, forest)) return false;
+    bench.stop_cycle = bench.cycle + 20 + bench.rng() % 400;
+    bench.stopped    = false;
+    bool alive = bench.burst(pool_unions(bench.rng, table, forest, 200), table, 0.0) || bench.stopped;
+    bench.stop_cycle = 0;
+    cut_bursts += bench.stopped ? 1 : 0;
+    if (trial == 11) std::printf("  uf_reset_burst: %d of 12 bursts cut by reset\n", cut_bursts);
+    if (!alive) return false;
+
+    bench.reset();
+    bench.start_decode(table);
+    Bench::Ports after;
+    std::vector<Vertex> checked = forest.members;
+    std::shuffle(checked.begin(), checked.end(), bench.rng);
+    std::vector<Vertex> defects(checked.begin(), checked.begin() + checked.size() / 2);
+    for (const Vertex& v : defects) after[0].push_back(Request{UF_DEFECT, v, v, 0});
+    deal(finds_of(checked), 1, PORTS, after);
+    return bench.burst(after, table, 0.0);
+  });
 
   int passed = 0, failed = 0;
   for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
