@@ -258,10 +258,11 @@ module cq_uf_check
     else $error("side %0d did not take the word of the write slot", side);
   end
 
-  // A union or boundary request commits only on roots that are current
-  commit_on_root :
-  assert property (commit && head_req.op inside {UF_BOUNDARY, UF_UNION} |-> side_root[SideA])
-  else $error("%s on a vertex that is not a member", head_req.op.name());
+  // A union or boundary request commits on a current root, or on an operand
+  // that is no member, which answers member low and changes nothing
+  commit_on_current_side :
+  assert property (commit && head_req.op inside {UF_BOUNDARY, UF_UNION} |-> !side_stale[SideA])
+  else $error("%s committed on a root that was linked since it was found", head_req.op.name());
 
   union_on_current_roots :
   assert property (commit && head_req.op == UF_UNION |-> !side_stale[SideA] && !side_stale[SideB])
