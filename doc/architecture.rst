@@ -977,6 +977,177 @@ and 1.16 finds per pass cycle in which it holds a request, and the lanes
 offer fewer because each of them sends the edge tokens of its vertex to the
 support table one per cycle.
 
+The walkers of the root table are counted below in every cycle of growth
+(load to the last check) and of peeling (growth done to peel done), pooled
+over the decodes of each condition of the same ``make profile`` runs
+(2,000, 500 and 500 windows), where a walk is in progress in
+``WALK_READ`` or ``WALK_WAIT`` and finished in ``WALK_DONE`` until its
+request commits.
+
+.. list-table:: Walks in progress (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % growth
+     - 0.1 % peeling
+     - 0.3 % growth
+     - 0.3 % peeling
+     - random growth
+     - random peeling
+   * - cycles counted
+     - 338,154
+     - 196,758
+     - 214,280
+     - 113,098
+     - 698,623
+     - 187,348
+   * - no walk in progress
+     - 75.8 %
+     - 26.0 %
+     - 59.2 %
+     - 7.9 %
+     - 33.5 %
+     - 13.5 %
+   * - 1 to 4 walks
+     - 6.7 %
+     - 50.8 %
+     - 19.7 %
+     - 58.2 %
+     - 21.3 %
+     - 53.6 %
+   * - 5 to 8 walks
+     - 4.6 %
+     - 23.2 %
+     - 6.7 %
+     - 33.9 %
+     - 17.0 %
+     - 32.9 %
+   * - 9 to 16 walks
+     - 7.5 %
+     - 0
+     - 7.8 %
+     - 0
+     - 19.8 %
+     - 0
+   * - 17 to 32 walks
+     - 5.3 %
+     - 0
+     - 5.3 %
+     - 0
+     - 7.8 %
+     - 0
+   * - 33 to 128 walks
+     - 0.1 %
+     - 0
+     - 1.3 %
+     - 0
+     - 0.7 %
+     - 0
+   * - walks in progress, mean
+     - 2.65
+     - 2.78
+     - 3.74
+     - 3.75
+     - 6.13
+     - 3.48
+   * - walks in progress, p99.9
+     - 32
+     - 8
+     - 40
+     - 8
+     - 39
+     - 8
+   * - walks in progress, maximum
+     - 46
+     - 8
+     - 49
+     - 8
+     - 54
+     - 8
+   * - finished walks not committed, mean
+     - 2.14
+     - 1.11
+     - 5.65
+     - 1.47
+     - 5.59
+     - 1.08
+   * - finished walks not committed, p99.9
+     - 35
+     - 4
+     - 49
+     - 5
+     - 48
+     - 5
+   * - finished walks not committed, maximum
+     - 45
+     - 7
+     - 55
+     - 8
+     - 56
+     - 7
+   * - in progress and sides accepted in the cycle, mean
+     - 3.18
+     - 3.24
+     - 4.46
+     - 4.35
+     - 7.06
+     - 3.99
+   * - in progress and sides accepted in the cycle, p99.9
+     - 38
+     - 8
+     - 46
+     - 8
+     - 45
+     - 8
+   * - in progress and sides accepted in the cycle, maximum
+     - 50
+     - 8
+     - 53
+     - 8
+     - 56
+     - 8
+   * - in progress and finished (walkers held to the commit), mean
+     - 4.79
+     - 3.89
+     - 9.38
+     - 5.22
+     - 11.72
+     - 4.56
+   * - in progress and finished, p99.9
+     - 44
+     - 8
+     - 58
+     - 8
+     - 58
+     - 8
+   * - in progress and finished, maximum
+     - 56
+     - 8
+     - 62
+     - 8
+     - 64
+     - 8
+   * - most walks started in one cycle
+     - 8
+     - 1
+     - 8
+     - 1
+     - 8
+     - 1
+
+No side waits for a walker in the present table, because every side starts
+its walk at the clock edge after its request is accepted, so the sides
+accepted in a cycle stand for the sides that would wait, and no finished
+walk was ever sent on again by a commit. A pool of 64 walkers per graph
+covers every cycle measured, during growth and peeling, and cannot run
+short while growth holds at most 32 requests of two sides; a pool of 48
+covers the p99.9 of every condition (at most 40 walks in progress, 46 with
+the sides accepted in the cycle) but would have made walks wait in the
+busiest cycles (up to 54), at a cost in decode cycles that was not
+measured. Peeling never had more than 8 walks in progress, the depth of
+the find queue of ``cq_peel``, so it asks for no more than growth.
+
 The cycles that each planned change could save are estimated below from
 the same decodes, per decode, as a bound. A collapsed pass removes every
 step without a fill when k is known ahead, or every such step but the

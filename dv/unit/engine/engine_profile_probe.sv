@@ -20,7 +20,8 @@ module engine_profile_probe
     input logic [GRAPHS-1:0][           2:0] peel_state,
     input logic [GRAPHS-1:0]                 peel_retire,
     input logic [GRAPHS-1:0][   LAYER_W-1:0] final_layers,
-    input logic [GRAPHS-1:0][   LAYER_W-1:0] commit_layers
+    input logic [GRAPHS-1:0][   LAYER_W-1:0] commit_layers,
+    input logic [GRAPHS-1:0][UF_WALKERS-1:0] walker_start
 );
 
   import "DPI-C" function void cq_profile_cycle(
@@ -40,6 +41,47 @@ module engine_profile_probe
     input int commit_layers
   );
 
+  import "DPI-C" function void cq_profile_walkers(
+    input int graph,
+    input int walking,
+    input int finished,
+    input int starts,
+    input int resumed
+  );
+
+  // ---------------------------------------------------------------------------
+  // Walkers of cq_uf
+  // ---------------------------------------------------------------------------
+  // Walker 2*entry + side of every graph, read through the hierarchy of
+  // engine_wrap, into which the probe is bound. A walk is in progress in
+  // WALK_READ and WALK_WAIT, finished in WALK_DONE until its entry commits,
+  // and sent on again from WALK_DONE to WALK_READ when a commit links the
+  // root it found.
+  logic [GRAPHS-1:0][UF_WALKERS-1:0][1:0] walk_state;
+  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_busy;
+  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_done;
+  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_resumed;
+  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_done_q;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_walk_graph
+    for (genvar e = 0; e < UF_ENTRIES; e++) begin : g_walk_entry
+      for (genvar s = 0; s < UF_SIDES; s++) begin : g_walk_side
+        assign walk_state[g][e*UF_SIDES+s] =
+            engine_wrap.g_engine[g].u_uf.g_entry[e].g_side[s].u_walker.state;
+      end
+    end
+    for (genvar w = 0; w < UF_WALKERS; w++) begin : g_walk_walker
+      assign walk_busy[g][w]    = (walk_state[g][w] == WALK_READ) || (walk_state[g][w] == WALK_WAIT);
+      assign walk_done[g][w]    = (walk_state[g][w] == WALK_DONE);
+      assign walk_resumed[g][w] = walk_done_q[g][w] && (walk_state[g][w] == WALK_READ);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_done_q <= '0;
+    else walk_done_q <= walk_done;
+  end
+
   // Calls are made only under +profile, so the regression runs without them
   bit enabled;
 
@@ -48,6 +90,8 @@ module engine_profile_probe
   always_ff @(posedge clk) begin
     if (rst_n && enabled) begin
       for (int g = 0; g < GRAPHS; g++) begin
+        cq_profile_walkers(g, $countones(walk_busy[g]), $countones(walk_done[g]),
+                           $countones(walker_start[g]), $countones(walk_resumed[g]));
         cq_profile_cycle(g, int'(grow_state[g]), int'(pass_issuing[g]), $countones(fill_lanes[g]),
                          $countones(lane_valid[g] & lane_ready[g]),
                          int'(|lane_valid[g] && !(|lane_ready[g])), int'(uf_count[g]),
@@ -77,5 +121,6 @@ bind engine_wrap engine_profile_probe u_profile_probe (
     .peel_state({g_engine[1].u_peel.state, g_engine[0].u_peel.state}),
     .peel_retire({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
     .final_layers({g_engine[1].u_peel.final_layers_q, g_engine[0].u_peel.final_layers_q}),
-    .commit_layers({g_engine[1].u_peel.commit_layers, g_engine[0].u_peel.commit_layers})
+    .commit_layers({g_engine[1].u_peel.commit_layers, g_engine[0].u_peel.commit_layers}),
+    .walker_start({g_engine[1].u_uf.walker_start, g_engine[0].u_uf.walker_start})
 );

@@ -879,10 +879,79 @@ struct TableLoad {
   }
 };
 
+// Per-cycle values, pooled over the cycles of a condition
+struct CycleHistogram {
+  std::vector<uint64_t> counts;
+  uint64_t              cycles = 0;
+  uint64_t              sum    = 0;
+
+  void add(int value) {
+    if (counts.size() <= static_cast<size_t>(value)) counts.resize(value + 1, 0);
+    counts[value]++;
+    cycles++;
+    sum += static_cast<uint64_t>(value);
+  }
+
+  double mean() const { return cycles ? static_cast<double>(sum) / static_cast<double>(cycles) : 0.0; }
+
+  uint64_t percentile(double fraction) const {
+    uint64_t rank = static_cast<uint64_t>(fraction * static_cast<double>(cycles) + 0.999999);
+    uint64_t seen = 0;
+    for (size_t value = 0; value < counts.size(); value++) {
+      seen += counts[value];
+      if (seen >= rank) return value;
+    }
+    return counts.empty() ? 0 : counts.size() - 1;
+  }
+
+  uint64_t worst() const {
+    for (size_t value = counts.size(); value > 0; value--)
+      if (counts[value - 1]) return value - 1;
+    return 0;
+  }
+
+  uint64_t between(int low, int high) const {
+    uint64_t total = 0;
+    for (int value = low; value <= high && static_cast<size_t>(value) < counts.size(); value++) total += counts[value];
+    return total;
+  }
+};
+
+// Walkers of cq_uf in the cycles of one phase. A walk is in progress in
+// WALK_READ or WALK_WAIT and finished in WALK_DONE until its entry commits.
+// The sides accepted in a cycle start their walks at the next clock edge, so
+// in progress plus started counts every side that holds or takes a walker
+// when walkers are held only while walking. In progress plus finished is what
+// walkers held until their entry commits, as today, would need.
+struct WalkLoad {
+  CycleHistogram walking;
+  CycleHistogram finished;
+  CycleHistogram demand;
+  CycleHistogram held;
+  CycleHistogram starts;
+  CycleHistogram resumed;
+};
+
+struct WalkerSample {
+  int walking  = 0;
+  int finished = 0;
+  int starts   = 0;
+  int resumed  = 0;
+};
+
 bool         profile_on    = false;
 int          profile_graph = 0;
 DecodeCycles profile_decode;
 TableLoad    profile_table;
+WalkLoad     profile_grow_walks;
+WalkLoad     profile_peel_walks;
+uint64_t     profile_other_walks = 0;
+WalkerSample walker_sample[2];
+
+void profile_walkers(int graph, int walking, int finished, int starts, int resumed) {
+  if (graph < 0 || graph > 1) return;
+  walker_sample[graph] = WalkerSample{walking, finished, starts, resumed};
+}
 
 void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
                    int uf_count, int uf_commits, int uf_head_valid, int uf_head_ready, int peel_state,
@@ -976,6 +1045,23 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
       decode.release  = decode.cycle;
     }
     if (peel_state == PEEL_DONE && decode.peel_end == 0) decode.peel_end = decode.cycle;
+  }
+
+  // walkers of the root table, growth from load to the last check, peeling
+  // from the growth done state to the first peel done state
+  const WalkerSample& walkers = walker_sample[graph];
+  WalkLoad*           walks   = nullptr;
+  if (grow_state >= GROW_LOAD && grow_state <= GROW_SCAN) walks = &profile_grow_walks;
+  else if (decode.grown && (decode.peel_end == 0 || decode.peel_end == decode.cycle)) walks = &profile_peel_walks;
+  if (walks) {
+    walks->walking.add(walkers.walking);
+    walks->finished.add(walkers.finished);
+    walks->demand.add(walkers.walking + walkers.starts);
+    walks->held.add(walkers.walking + walkers.finished);
+    walks->starts.add(walkers.starts);
+    walks->resumed.add(walkers.resumed);
+  } else {
+    profile_other_walks += static_cast<uint64_t>(walkers.walking + walkers.finished + walkers.starts);
   }
 }
 
@@ -1116,7 +1202,10 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     std::mt19937_64 local(condition.seed);
     std::vector<DecodeFigures> rows;
     std::vector<StepCycles>    steps;
-    profile_table = TableLoad();
+    profile_table       = TableLoad();
+    profile_grow_walks  = WalkLoad();
+    profile_peel_walks  = WalkLoad();
+    profile_other_walks = 0;
     int count = only_count > 0 ? only_count : condition.windows;
     for (int i = 0; i < count; i++) {
       Decode decode = directed("profile", i & 1, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
@@ -1234,6 +1323,46 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
                 table.union_cycles ? static_cast<double>(table.union_commits) / table.union_cycles : 0.0,
                 static_cast<unsigned long long>(table.blocked));
 
+    {
+      const WalkLoad& grow = profile_grow_walks;
+      const WalkLoad& peel = profile_peel_walks;
+      std::printf("  root table walkers per cycle, growth %llu cycles, peeling %llu cycles\n",
+                  static_cast<unsigned long long>(grow.walking.cycles),
+                  static_cast<unsigned long long>(peel.walking.cycles));
+      std::printf("  walks in progress    growth  peeling\n");
+      // the last bin runs to the 128 walkers of a 64-entry table
+      static const int bins[] = {0, 1, 5, 9, 13, 17, 25, 33, 2 * 64 + 1};
+      for (size_t bin = 0; bin + 1 < sizeof(bins) / sizeof(bins[0]); bin++) {
+        int  low = bins[bin], high = bins[bin + 1] - 1;
+        char label[16];
+        if (low == high) std::snprintf(label, sizeof(label), "%d", low);
+        else if (bin + 2 == sizeof(bins) / sizeof(bins[0])) std::snprintf(label, sizeof(label), "%d+", low);
+        else std::snprintf(label, sizeof(label), "%d-%d", low, high);
+        auto share = [&](const CycleHistogram& histogram) {
+          return histogram.cycles ? static_cast<double>(histogram.between(low, high)) /
+                                        static_cast<double>(histogram.cycles)
+                                  : 0.0;
+        };
+        std::printf("  %-17s  %8.4f  %7.4f\n", label, share(grow.walking), share(peel.walking));
+      }
+      std::printf("  per cycle                   growth mean  p99.9    max  peeling mean  p99.9    max\n");
+      auto walk_row = [](const char* name, const CycleHistogram& in_grow, const CycleHistogram& in_peel) {
+        std::printf("  %-26s  %11.3f  %5llu  %5llu  %12.3f  %5llu  %5llu\n", name, in_grow.mean(),
+                    static_cast<unsigned long long>(in_grow.percentile(0.999)),
+                    static_cast<unsigned long long>(in_grow.worst()), in_peel.mean(),
+                    static_cast<unsigned long long>(in_peel.percentile(0.999)),
+                    static_cast<unsigned long long>(in_peel.worst()));
+      };
+      walk_row("walks in progress", grow.walking, peel.walking);
+      walk_row("walks done, not committed", grow.finished, peel.finished);
+      walk_row("in progress and starting", grow.demand, peel.demand);
+      walk_row("in progress and done", grow.held, peel.held);
+      walk_row("walks started", grow.starts, peel.starts);
+      walk_row("walks resumed from done", grow.resumed, peel.resumed);
+      std::printf("  walker cycles outside growth and peeling %llu\n",
+                  static_cast<unsigned long long>(profile_other_walks));
+    }
+
     std::printf("  estimated saving                        mean  mean after  p99.9  p99.9 after\n");
     saving_row("k-step collapse, k known ahead", rows, [](const DecodeFigures& row) { return row.save_collapse_ideal; });
     saving_row("k-step collapse, k found by a pass", rows, [](const DecodeFigures& row) { return row.save_collapse; });
@@ -1250,6 +1379,12 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
 }
 
 }  // namespace
+
+// Called by engine_profile_probe in every cycle under +profile, the walker
+// counts of a graph just before its cycle
+void cq_profile_walkers(int graph, int walking, int finished, int starts, int resumed) {
+  profile_walkers(graph, walking, finished, starts, resumed);
+}
 
 // Called by engine_profile_probe in every cycle under +profile
 void cq_profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
