@@ -30,6 +30,9 @@ cq_sram_pkg.sv
 cq_sram_2p.sv
 cq_uf_bank.sv
 cq_uf_walker.sv
+cq_uf_side.sv
+cq_uf_assign.sv
+cq_uf_schedule.sv
 cq_uf_commit.sv
 cq_uf.sv
 cq_uf_formal.sv
@@ -43,6 +46,9 @@ cq_uf_formal.sv
 ../rtl/common/cq_sram_2p.sv
 ../rtl/units/cq_uf_bank.sv
 ../rtl/units/cq_uf_walker.sv
+../rtl/units/cq_uf_side.sv
+../rtl/units/cq_uf_assign.sv
+../rtl/units/cq_uf_schedule.sv
 ../rtl/units/cq_uf_commit.sv
 ../rtl/units/cq_uf.sv
 cq_uf_formal.sv

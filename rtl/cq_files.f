@@ -48,8 +48,11 @@ rtl/units/cq_peel_marks.sv
 rtl/units/cq_peel_reverse.sv
 rtl/units/cq_status.sv
 rtl/units/cq_uf.sv
+rtl/units/cq_uf_assign.sv
 rtl/units/cq_uf_bank.sv
 rtl/units/cq_uf_commit.sv
+rtl/units/cq_uf_schedule.sv
+rtl/units/cq_uf_side.sv
 rtl/units/cq_uf_walker.sv
 rtl/units/cq_window.sv
 rtl/units/cq_window_load.sv

@@ -59,7 +59,8 @@ PROOF_UNITS = {
     "uf": ("cq_uf", [
         "rtl/cq_pkg.sv", "rtl/units/cq_uf_pkg.sv", "rtl/if/cq_uf_if.sv",
         "rtl/common/cq_fifo.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
-        "rtl/units/cq_uf_bank.sv", "rtl/units/cq_uf_walker.sv", "rtl/units/cq_uf_commit.sv",
+        "rtl/units/cq_uf_bank.sv", "rtl/units/cq_uf_walker.sv", "rtl/units/cq_uf_side.sv",
+        "rtl/units/cq_uf_assign.sv", "rtl/units/cq_uf_schedule.sv", "rtl/units/cq_uf_commit.sv",
         "rtl/units/cq_uf.sv"]),
     "peel_marks": ("cq_peel_marks", [
         "rtl/cq_pkg.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",

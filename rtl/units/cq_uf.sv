@@ -103,13 +103,17 @@ module cq_uf
   assign port_fire = port_valid & port_ready;
 
   // Requests of one cycle take consecutive entries in port order
+  cq_uf_req_t [UF_PORTS-1:0] accepted_req;
+
   always_comb begin
     logic [UF_COUNT_W-1:0] below;
 
-    below = '0;
+    below        = '0;
+    accepted_req = '0;
     for (int port = 0; port < UF_PORTS; port++) begin
       port_slot[port] = tail + UF_ENTRY_W'(below);
-      below           = below + UF_COUNT_W'(port_fire[port]);
+      if (port_fire[port]) accepted_req[below] = port_req[port];
+      below = below + UF_COUNT_W'(port_fire[port]);
     end
     accept_count = below;
   end
@@ -161,123 +165,186 @@ module cq_uf
   end
 
   // ===========================================================================
-  // Walkers
+  // Sides
   // ===========================================================================
 
-  // Walker w = 2*entry + side follows operand a (side 0) or b (side 1)
-  logic         [UF_WALKERS-1:0]                  walker_start;
-  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_start_vertex;
-  logic         [UF_WALKERS-1:0]                  walker_retire;
-  logic         [UF_WALKERS-1:0]                  walker_request;
-  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_current;
-  logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_bank;
-  logic         [UF_WALKERS-1:0]                  walker_grant;
-  logic         [UF_WALKERS-1:0]                  walker_halve_valid;
-  logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_halve_addr;
-  logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_halve_bank;
-  cq_uf_word_t  [UF_WALKERS-1:0]                  walker_halve_word;
-  logic         [UF_WALKERS-1:0]                  walker_done;
-  cq_uf_word_t  [UF_WALKERS-1:0]                  walker_word;
-  logic         [UF_WALKERS-1:0]                  walker_start_defect;
+  // Side 2*entry + 0 walks operand a and side 2*entry + 1 operand b
+  cq_uf_side_e  [UF_SIDE_COUNT-1:0]                side_state;
+  logic         [UF_SIDE_COUNT-1:0][ VERTEX_W-1:0] side_vertex;
+  cq_uf_word_t  [UF_SIDE_COUNT-1:0]                side_word;
+  logic         [UF_SIDE_COUNT-1:0]                side_start_defect;
+  logic         [UF_SIDE_COUNT-1:0]                side_at_start;
+  logic         [UF_SIDE_COUNT-1:0]                side_given;
+  logic         [UF_SIDE_COUNT-1:0]                side_handoff;
+  logic         [   UF_ENTRIES-1:0]                entry_retire;
 
-  logic         [  UF_BANKS-1:0]                  read_valid;
-  logic         [  UF_BANKS-1:0][ UF_WALKERS-1:0] bank_grant;
-  logic         [  UF_BANKS-1:0][   VERTEX_W-1:0] read_vertex;
-  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id;
-  logic         [  UF_BANKS-1:0]                  issued_valid;
-  logic         [  UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word;
-  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] issued_id;
-  logic         [  UF_BANKS-1:0]                  return_valid;
-  logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] return_id;
-  cq_uf_word_t  [  UF_BANKS-1:0]                  return_word;
-  cq_uf_write_t [           1:0]                  writes;
+  logic         [  UF_HANDOFFS-1:0]                handoff_valid;
+  logic         [  UF_HANDOFFS-1:0][UF_SIDE_W-1:0] handoff_side;
+  cq_uf_found_t [  UF_HANDOFFS-1:0]                handoff_found;
 
   for (genvar entry = 0; entry < UF_ENTRIES; entry++) begin : g_entry
+    assign entry_retire[entry] = ((UF_ENTRY_W'(entry) - head) < UF_ENTRY_W'(commit_count));
+
     for (genvar side = 0; side < UF_SIDES; side++) begin : g_side
-      localparam int Walker = entry * UF_SIDES + side;
+      localparam int Index = entry * UF_SIDES + side;
+      localparam int Port = (entry + 2 * side) % UF_HANDOFFS;
 
-      logic [UF_ENTRY_W-1:0] index;
-      logic                  wanted;
+      logic         needed;
+      cq_uf_found_t found;
 
-      assign index = UF_ENTRY_W'(entry);
-      assign wanted = (side == 0) ? (entry_load_req[entry].op != UF_DEFECT)
+      assign needed = (side == 0) ? (entry_load_req[entry].op != UF_DEFECT)
                                   : (entry_load_req[entry].op == UF_UNION);
+      assign side_handoff[Index] = handoff_valid[Port] && (handoff_side[Port] == UF_SIDE_W'(Index));
 
-      assign walker_start[Walker] = entry_load[entry] && wanted;
-      assign walker_start_vertex[Walker] = (side == 0) ? entry_load_req[entry].a.addr
-                                                      : entry_load_req[entry].b.addr;
-      assign walker_retire[Walker] = ((index - head) < UF_ENTRY_W'(commit_count));
-      assign walker_bank[Walker] = uf_bank(walker_current[Walker]);
-      assign walker_halve_bank[Walker] = uf_bank(walker_halve_addr[Walker]);
-      assign walker_grant[Walker] = bank_grant[walker_bank[Walker]][Walker];
-
-      cq_uf_walker #(
-          .ID(Walker)
-      ) u_walker (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .generation  (generation),
-          .start       (walker_start[Walker]),
-          .start_vertex(walker_start_vertex[Walker]),
-          .retire      (walker_retire[Walker]),
-          .read_request(walker_request[Walker]),
-          .current     (walker_current[Walker]),
-          .read_grant  (walker_grant[Walker]),
-          .issued_valid(issued_valid),
-          .issued_word (issued_word),
-          .issued_id   (issued_id),
-          .return_valid(return_valid),
-          .return_id   (return_id),
-          .return_word (return_word),
-          .snoop       (writes),
-          .halve_valid (walker_halve_valid[Walker]),
-          .halve_addr  (walker_halve_addr[Walker]),
-          .halve_word  (walker_halve_word[Walker]),
-          .done        (walker_done[Walker]),
-          .word        (walker_word[Walker]),
-          .start_defect(walker_start_defect[Walker])
+      cq_uf_side u_side (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .generation   (generation),
+          .writes       (writes),
+          .load         (entry_load[entry]),
+          .needed       (needed),
+          .given        (side_given[Index]),
+          .handoff      (side_handoff[Index]),
+          .handoff_found(handoff_found[Port]),
+          .retire       (entry_retire[entry]),
+          .state        (side_state[Index]),
+          .found        (found)
       );
+
+      assign side_vertex[Index]       = found.vertex;
+      assign side_word[Index]         = found.word;
+      assign side_start_defect[Index] = found.start_defect;
+      assign side_at_start[Index]     = found.at_start;
     end
   end
 
   // ===========================================================================
-  // Bank scheduling
+  // Walker pool
   // ===========================================================================
 
-  // Each bank reads for the oldest walker that waits on it, so a bank conflict
-  // only delays the younger request. The walkers from the head on are tried
-  // first, then the ones below it, and the grant stays one-hot so the read
-  // address is an AND-OR of the cursors.
-  always_comb begin
-    logic [UF_WALKERS-1:0] from_head;
+  logic         [ UF_POOL-1:0]                 walker_start;
+  logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_start_vertex;
+  logic         [ UF_POOL-1:0][UF_ENTRY_W-1:0] walker_owner;
+  logic         [ UF_POOL-1:0]                 walker_owner_side;
+  logic         [ UF_POOL-1:0][ UF_SIDE_W-1:0] walker_start_side;
+  logic         [ UF_POOL-1:0]                 walker_request;
+  logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_current;
+  logic         [ UF_POOL-1:0][ UF_BANK_W-1:0] walker_bank;
+  logic         [ UF_POOL-1:0]                 walker_grant;
+  logic         [ UF_POOL-1:0]                 walker_halve_valid;
+  logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_halve_addr;
+  logic         [ UF_POOL-1:0][ UF_BANK_W-1:0] walker_halve_bank;
+  cq_uf_word_t  [ UF_POOL-1:0]                 walker_halve_word;
+  logic         [ UF_POOL-1:0]                 walker_found;
+  cq_uf_found_t [ UF_POOL-1:0]                 walker_result;
+  logic         [ UF_POOL-1:0]                 walker_end;
+  logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_vertex;
+  cq_uf_word_t  [ UF_POOL-1:0]                 walker_word;
+  logic         [ UF_POOL-1:0]                 walker_start_defect;
+  logic         [ UF_POOL-1:0]                 walker_at_start;
+  logic         [ UF_POOL-1:0]                 walker_busy;
+  logic         [UF_ENTRY_W:0]                 assign_offset;
 
-    for (int walker = 0; walker < UF_WALKERS; walker++) begin
-      from_head[walker] = (UF_WALKER_W'(walker) >= {head, 1'b0});
-    end
+  logic         [UF_BANKS-1:0]                 read_valid;
+  logic         [UF_BANKS-1:0][   UF_POOL-1:0] bank_grant;
+  logic         [UF_BANKS-1:0][  VERTEX_W-1:0] read_vertex;
+  logic         [UF_BANKS-1:0][ UF_POOL_W-1:0] read_id;
+  logic         [UF_BANKS-1:0]                 issued_valid;
+  logic         [UF_BANKS-1:0][ UF_WORD_W-1:0] issued_word;
+  logic         [UF_BANKS-1:0][ UF_POOL_W-1:0] issued_id;
+  logic         [UF_BANKS-1:0]                 return_valid;
+  logic         [UF_BANKS-1:0][ UF_POOL_W-1:0] return_id;
+  cq_uf_word_t  [UF_BANKS-1:0]                 return_word;
+  cq_uf_write_t [         1:0]                 writes;
 
-    read_valid  = '0;
-    read_id     = '0;
-    read_vertex = '0;
-    for (int bank = 0; bank < UF_BANKS; bank++) begin
-      logic [UF_WALKERS-1:0] wanting;
-      logic [UF_WALKERS-1:0] upper;
-      logic [UF_WALKERS-1:0] pool;
-
-      for (int walker = 0; walker < UF_WALKERS; walker++) begin
-        wanting[walker] = walker_request[walker] && (walker_bank[walker] == UF_BANK_W'(bank));
-      end
-      upper            = wanting & from_head;
-      pool             = (|upper) ? upper : wanting;
-      bank_grant[bank] = pool & ~(pool - 1'b1);
-      read_valid[bank] = |wanting;
-      for (int walker = 0; walker < UF_WALKERS; walker++) begin
-        if (bank_grant[bank][walker]) begin
-          read_id[bank]     = read_id[bank] | UF_WALKER_W'(walker);
-          read_vertex[bank] = read_vertex[bank] | walker_current[walker];
-        end
+  always_ff @(posedge clk) begin
+    for (int walker = 0; walker < UF_POOL; walker++) begin
+      if (walker_start[walker]) begin
+        walker_owner[walker]      <= walker_start_side[walker][UF_SIDE_W-1:1];
+        walker_owner_side[walker] <= walker_start_side[walker][0];
       end
     end
   end
+
+  for (genvar walker = 0; walker < UF_POOL; walker++) begin : g_walker
+    assign walker_bank[walker]       = uf_bank(walker_current[walker]);
+    assign walker_halve_bank[walker] = uf_bank(walker_halve_addr[walker]);
+    assign walker_grant[walker]      = bank_grant[walker_bank[walker]][walker];
+
+    cq_uf_walker #(
+        .ID(walker)
+    ) u_walker (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .generation  (generation),
+        .start       (walker_start[walker]),
+        .start_vertex(walker_start_vertex[walker]),
+        .busy        (walker_busy[walker]),
+        .read_request(walker_request[walker]),
+        .current     (walker_current[walker]),
+        .read_grant  (walker_grant[walker]),
+        .issued_valid(issued_valid),
+        .issued_word (issued_word),
+        .issued_id   (issued_id),
+        .return_valid(return_valid),
+        .return_id   (return_id),
+        .return_word (return_word),
+        .snoop       (writes),
+        .halve_valid (walker_halve_valid[walker]),
+        .halve_addr  (walker_halve_addr[walker]),
+        .halve_word  (walker_halve_word[walker]),
+        .found_valid (walker_found[walker]),
+        .found       (walker_result[walker]),
+        .handoff     (walker_end[walker])
+    );
+
+    assign walker_vertex[walker]       = walker_result[walker].vertex;
+    assign walker_word[walker]         = walker_result[walker].word;
+    assign walker_start_defect[walker] = walker_result[walker].start_defect;
+    assign walker_at_start[walker]     = walker_result[walker].at_start;
+  end
+
+  // ===========================================================================
+  // Scheduling
+  // ===========================================================================
+
+  cq_uf_assign u_assign (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head               (head),
+      .count              (count),
+      .accept_count       (accept_count),
+      .commit_count       (commit_count),
+      .accepted_req       (accepted_req),
+      .entry_req          (entry_req),
+      .side_state         (side_state),
+      .walker_busy        (walker_busy),
+      .assign_offset      (assign_offset),
+      .side_given         (side_given),
+      .walker_start       (walker_start),
+      .walker_start_vertex(walker_start_vertex),
+      .walker_start_side  (walker_start_side)
+  );
+
+  cq_uf_schedule u_schedule (
+      .head             (head),
+      .walker_busy      (walker_busy),
+      .walker_owner     (walker_owner),
+      .walker_owner_side(walker_owner_side),
+      .walker_request   (walker_request),
+      .walker_current   (walker_current),
+      .walker_bank      (walker_bank),
+      .walker_found     (walker_found),
+      .walker_result    (walker_result),
+      .walker_end       (walker_end),
+      .handoff_valid    (handoff_valid),
+      .handoff_side     (handoff_side),
+      .handoff_found    (handoff_found),
+      .read_valid       (read_valid),
+      .bank_grant       (bank_grant),
+      .read_vertex      (read_vertex),
+      .read_id          (read_id)
+  );
 
   // One halving write per bank and cycle, the rest are dropped
   logic        [UF_BANKS-1:0]               halve_valid;
@@ -293,7 +360,7 @@ module cq_uf
     halve_addr  = '0;
     halve_word  = '0;
     for (int bank = 0; bank < UF_BANKS; bank++) begin
-      for (int walker = 0; walker < UF_WALKERS; walker++) begin
+      for (int walker = 0; walker < UF_POOL; walker++) begin
         if (!halve_valid[bank] && walker_halve_valid[walker]
             && (walker_halve_bank[walker] == UF_BANK_W'(bank))) begin
           halve_valid[bank] = 1'b1;
@@ -345,16 +412,19 @@ module cq_uf
   // ===========================================================================
 
   // Requests take effect in the order they were accepted. The commit stage is
-  // the only writer of roots and new members, and every walker snoops its
-  // writes, which is how two unions that meet on one root are kept apart.
+  // the only writer of roots and new members, and every walker and finished
+  // side follows its writes, which is how two unions that meet on one root
+  // are kept apart.
   // The head may be any request. Finds that follow a find at the head commit
   // with it in one group, as long as every one has settled and no port
   // appears twice, because a group of finds writes nothing.
-  logic                         head_commit;
-  cq_uf_rsp_t                   head_rsp;
-  logic       [UF_WALKER_W-1:0] head_walker;
+  logic                       head_commit;
+  cq_uf_rsp_t                 head_rsp;
+  logic       [UF_SIDE_W-1:0] head_side;
+  logic       [ UF_SIDES-1:0] head_done;
 
-  assign head_walker = {head, 1'b0};
+  assign head_side = {head, 1'b0};
+  assign head_done = {side_state[head_side+1] == SIDE_DONE, side_state[head_side] == SIDE_DONE};
 
   cq_uf_commit u_commit (
       .clk              (clk),
@@ -362,10 +432,10 @@ module cq_uf
       .generation       (generation),
       .head_valid       (count != '0),
       .head_req         (entry_req[head]),
-      .side_done        (walker_done[head_walker+:UF_SIDES]),
-      .side_vertex      (walker_current[head_walker+:UF_SIDES]),
-      .side_word        (walker_word[head_walker+:UF_SIDES]),
-      .start_defect     (walker_start_defect[head_walker]),
+      .side_done        (head_done),
+      .side_vertex      (side_vertex[head_side+:UF_SIDES]),
+      .side_word        (side_word[head_side+:UF_SIDES]),
+      .start_defect     (side_start_defect[head_side]),
       .commit           (head_commit),
       .writes           (writes),
       .bank_write_valid (bank_write_valid),
@@ -388,25 +458,25 @@ module cq_uf
   assign group_find[0] = (entry_req[head].op == UF_FIND);
 
   for (genvar slot = 1; slot < UF_PORTS; slot++) begin : g_group
-    logic        [ UF_ENTRY_W-1:0] entry;
-    logic        [UF_WALKER_W-1:0] walker;
-    cq_uf_op_e                     op;
-    logic        [   VERTEX_W-1:0] operand;
-    logic        [   VERTEX_W-1:0] vertex;
-    cq_uf_word_t                   word;
-    logic                          live;
-    logic                          settled;
-    logic                          repeated;
+    logic        [UF_ENTRY_W-1:0] entry;
+    logic        [ UF_SIDE_W-1:0] side;
+    cq_uf_op_e                    op;
+    logic        [  VERTEX_W-1:0] operand;
+    logic        [  VERTEX_W-1:0] vertex;
+    cq_uf_word_t                  word;
+    logic                         live;
+    logic                         settled;
+    logic                         repeated;
 
     assign entry   = head + UF_ENTRY_W'(slot);
-    assign walker  = {entry, 1'b0};
+    assign side    = {entry, 1'b0};
     assign op      = entry_req[entry].op;
     assign operand = entry_req[entry].a.addr;
-    assign vertex  = walker_current[walker];
+    assign vertex  = side_vertex[side];
 
     // Forwarding as at the head, from the writes of the previous commit
     always_comb begin
-      word = walker_word[walker];
+      word = side_word[side];
       for (int write = 0; write < 2; write++) begin
         if (writes[write].valid && (writes[write].addr == vertex)) word = writes[write].word;
       end
@@ -414,7 +484,7 @@ module cq_uf
 
     assign live = uf_live(word, generation);
     assign group_find[slot] = (op == UF_FIND);
-    assign settled = walker_done[walker] && (!live || word.root);
+    assign settled = (side_state[side] == SIDE_DONE) && (!live || word.root);
     assign group_port[slot] = entry_port[entry];
 
     always_comb begin
@@ -431,7 +501,7 @@ module cq_uf
       group_rsp[slot] = '0;
       if (live) begin
         group_rsp[slot].member = 1'b1;
-        group_rsp[slot].defect = (vertex == operand) ? word.defect : walker_start_defect[walker];
+        group_rsp[slot].defect = (vertex == operand) ? word.defect : side_start_defect[side];
         group_rsp[slot].root.root = vertex;
         group_rsp[slot].root.size = word.payload.state.size;
         group_rsp[slot].root.parity = word.payload.state.parity;

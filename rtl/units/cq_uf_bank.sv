@@ -6,29 +6,29 @@ module cq_uf_bank
   import cq_pkg::*;
   import cq_uf_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic        [   UF_TAG_W-1:0] generation,
-    input  logic                          flush,
-    input  logic                          read_valid,
-    input  logic        [  UF_WORD_W-1:0] read_word,
-    input  logic        [UF_WALKER_W-1:0] read_id,
-    output logic                          issued_valid,
-    output logic        [  UF_WORD_W-1:0] issued_word,
-    output logic        [UF_WALKER_W-1:0] issued_id,
-    output logic                          return_valid,
-    output logic        [UF_WALKER_W-1:0] return_id,
-    output cq_uf_word_t                   return_word,
-    input  logic                          commit_valid,
-    input  logic        [  UF_WORD_W-1:0] commit_word,
-    input  cq_uf_word_t                   commit_data,
-    input  logic                          halve_valid,
-    input  logic        [  UF_WORD_W-1:0] halve_word,
-    input  cq_uf_word_t                   halve_data,
-    output logic                          halve_accept,
-    output logic                          init_done,
-    input  logic                          scrub_restart,
-    output logic                          scrub_done
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [ UF_TAG_W-1:0] generation,
+    input  logic                        flush,
+    input  logic                        read_valid,
+    input  logic        [UF_WORD_W-1:0] read_word,
+    input  logic        [UF_POOL_W-1:0] read_id,
+    output logic                        issued_valid,
+    output logic        [UF_WORD_W-1:0] issued_word,
+    output logic        [UF_POOL_W-1:0] issued_id,
+    output logic                        return_valid,
+    output logic        [UF_POOL_W-1:0] return_id,
+    output cq_uf_word_t                 return_word,
+    input  logic                        commit_valid,
+    input  logic        [UF_WORD_W-1:0] commit_word,
+    input  cq_uf_word_t                 commit_data,
+    input  logic                        halve_valid,
+    input  logic        [UF_WORD_W-1:0] halve_word,
+    input  cq_uf_word_t                 halve_data,
+    output logic                        halve_accept,
+    output logic                        init_done,
+    input  logic                        scrub_restart,
+    output logic                        scrub_done
 );
 
   localparam int HalveW = UF_WORD_W + UF_DATA_W;
@@ -112,15 +112,15 @@ module cq_uf_bank
   // Read port
   // ===========================================================================
 
-  logic                   ram_read_enable;
-  logic [  UF_WORD_W-1:0] ram_read_word;
-  logic [  UF_DATA_W-1:0] ram_read_data;
-  logic [            1:0] pipe_valid;
-  logic [            1:0] pipe_scrub;
-  logic [UF_WALKER_W-1:0] pipe_id         [2];
-  logic                   data_valid;
-  logic                   data_scrub;
-  logic [UF_WALKER_W-1:0] data_id;
+  logic                 ram_read_enable;
+  logic [UF_WORD_W-1:0] ram_read_word;
+  logic [UF_DATA_W-1:0] ram_read_data;
+  logic [          1:0] pipe_valid;
+  logic [          1:0] pipe_scrub;
+  logic [UF_POOL_W-1:0] pipe_id         [2];
+  logic                 data_valid;
+  logic                 data_scrub;
+  logic [UF_POOL_W-1:0] data_id;
 
   assign scrub_read = !read_valid && !sweeping && (scrub_state == SCRUB_ISSUE);
 

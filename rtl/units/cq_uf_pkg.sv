@@ -14,19 +14,33 @@ package cq_uf_pkg;
   localparam int UF_WORD_W = $clog2(UF_BANK_WORDS);
   localparam int UF_TAG_W = 6;
   localparam int UF_GEN_LIMIT = 2 ** UF_TAG_W - 1;
-  // A find takes 6 cycles from acceptance to response, and 4 more for every
-  // link it follows. At full size the table holds 64 requests so that four
-  // lanes of finds keep going while the deepest of them walks. The reduced
-  // build, on which the proofs run, holds 16.
-  localparam int UF_ENTRIES = (MAX_DISTANCE > 5) ? 64 : 16;
+  // Growth never holds more than 32 requests at full size, and a walk holds
+  // a walker only until it reaches a root, so the pool is sized on the walks
+  // in progress. The reduced build, on which the proofs run, holds 16.
+  localparam int UF_ENTRIES = (MAX_DISTANCE > 5) ? 32 : 16;
   localparam int UF_ENTRY_W = $clog2(UF_ENTRIES);
   localparam int UF_SIDES = 2;
-  localparam int UF_WALKERS = UF_ENTRIES * UF_SIDES;
-  localparam int UF_WALKER_W = $clog2(UF_WALKERS);
+  localparam int UF_SIDE_COUNT = UF_ENTRIES * UF_SIDES;
+  localparam int UF_SIDE_W = $clog2(UF_SIDE_COUNT);
+  localparam int UF_POOL = (MAX_DISTANCE > 5) ? 24 : 8;
+  localparam int UF_POOL_W = $clog2(UF_POOL);
+  localparam int UF_HANDOFFS = 4;
+  localparam int UF_HANDOFF_W = $clog2(UF_HANDOFFS);
   localparam int UF_PORTS = GROW_LANES + 1;
   localparam int UF_PORT_W = (UF_PORTS > 1) ? $clog2(UF_PORTS) : 1;
   localparam int UF_PEEL_PORT = GROW_LANES;
   localparam int UF_COUNT_W = $clog2(UF_PORTS + 1);
+
+  // Bounds of a walk. Union by size at least doubles the cluster below the
+  // cursor with every link, so a walk follows at most floor(log2 VERTEX_MAX)
+  // links (12 at full size). The oldest walk is never held by a bank or a
+  // hand-off port, so it returns its first word 4 cycles after its start and
+  // takes 4 cycles per link, and its walker is given again one cycle after
+  // the hand-off. A walk at the head also waits at most one cycle per read
+  // behind the other side of the head.
+  localparam int UF_HEIGHT = $clog2(VERTEX_MAX + 1) - 1;
+  localparam int UF_WAIT_BOUND = 4 * (UF_HEIGHT + 1) + 1;
+  localparam int UF_WALK_BOUND = 5 * (UF_HEIGHT + 1);
 
   // ---------------------------------------------------------------------------
   // Bank map
@@ -114,12 +128,27 @@ package cq_uf_pkg;
     cq_uf_word_t         word;
   } cq_uf_write_t;
 
+  // End of a walk as a side holds it
+  typedef struct packed {
+    logic [VERTEX_W-1:0] vertex;
+    cq_uf_word_t         word;
+    logic                start_defect;
+    logic                at_start;
+  } cq_uf_found_t;
+
   typedef enum logic [1:0] {
     WALK_IDLE = 2'd0,
     WALK_READ = 2'd1,
     WALK_WAIT = 2'd2,
-    WALK_DONE = 2'd3
+    WALK_HOLD = 2'd3
   } cq_uf_walk_e;
+
+  typedef enum logic [1:0] {
+    SIDE_NONE = 2'd0,
+    SIDE_WAIT = 2'd1,
+    SIDE_WALK = 2'd2,
+    SIDE_DONE = 2'd3
+  } cq_uf_side_e;
 
   typedef enum logic [1:0] {
     SCRUB_ISSUE = 2'd0,
@@ -158,6 +187,31 @@ package cq_uf_pkg;
     word.defect              = defect;
     word.payload.link.parent = parent;
     return word;
+  endfunction
+
+  // A found end follows the commit writes. A root word replaces its word,
+  // and a child word moves it to the parent, whose root word the same commit
+  // writes in the other slot.
+  function automatic cq_uf_found_t uf_follow(input cq_uf_found_t found,
+                                             input cq_uf_write_t [1:0] writes,
+                                             input logic [UF_TAG_W-1:0] generation);
+    cq_uf_found_t result;
+    result = found;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (writes[slot].valid && (writes[slot].addr == found.vertex)) begin
+        if (found.at_start) begin
+          result.start_defect = uf_live(writes[slot].word, generation) && writes[slot].word.defect;
+        end
+        if (writes[slot].word.root) begin
+          result.word = writes[slot].word;
+        end else begin
+          result.vertex   = writes[slot].word.payload.link.parent;
+          result.word     = writes[1-slot].word;
+          result.at_start = 1'b0;
+        end
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic uf_active(input cq_uf_state_t state);

@@ -8,53 +8,53 @@ module cq_uf_walker
 #(
     parameter int ID = 0
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic         [UF_TAG_W-1:0]                  generation,
-    input  logic                                         start,
-    input  logic         [VERTEX_W-1:0]                  start_vertex,
-    input  logic                                         retire,
-    output logic                                         read_request,
-    output logic         [VERTEX_W-1:0]                  current,
-    input  logic                                         read_grant,
-    input  logic         [UF_BANKS-1:0]                  issued_valid,
-    input  logic         [UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word,
-    input  logic         [UF_BANKS-1:0][UF_WALKER_W-1:0] issued_id,
-    input  logic         [UF_BANKS-1:0]                  return_valid,
-    input  logic         [UF_BANKS-1:0][UF_WALKER_W-1:0] return_id,
-    input  cq_uf_word_t  [UF_BANKS-1:0]                  return_word,
-    input  cq_uf_write_t [         1:0]                  snoop,
-    output logic                                         halve_valid,
-    output logic         [VERTEX_W-1:0]                  halve_addr,
-    output cq_uf_word_t                                  halve_word,
-    output logic                                         done,
-    output cq_uf_word_t                                  word,
-    output logic                                         start_defect
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic         [UF_TAG_W-1:0]                generation,
+    input  logic                                       start,
+    input  logic         [VERTEX_W-1:0]                start_vertex,
+    output logic                                       busy,
+    output logic                                       read_request,
+    output logic         [VERTEX_W-1:0]                current,
+    input  logic                                       read_grant,
+    input  logic         [UF_BANKS-1:0]                issued_valid,
+    input  logic         [UF_BANKS-1:0][UF_WORD_W-1:0] issued_word,
+    input  logic         [UF_BANKS-1:0][UF_POOL_W-1:0] issued_id,
+    input  logic         [UF_BANKS-1:0]                return_valid,
+    input  logic         [UF_BANKS-1:0][UF_POOL_W-1:0] return_id,
+    input  cq_uf_word_t  [UF_BANKS-1:0]                return_word,
+    input  cq_uf_write_t [         1:0]                snoop,
+    output logic                                       halve_valid,
+    output logic         [VERTEX_W-1:0]                halve_addr,
+    output cq_uf_word_t                                halve_word,
+    output logic                                       found_valid,
+    output cq_uf_found_t                               found,
+    input  logic                                       handoff
 );
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  cq_uf_walk_e                   state;
-  logic        [   VERTEX_W-1:0] cursor;
-  cq_uf_word_t                   held;
-  logic                          known;
-  logic                          halving;
-  logic        [   VERTEX_W-1:0] previous;
-  logic                          previous_defect;
-  logic                          first;
-  logic                          at_start;
-  logic        [  UF_BANK_W-1:0] bank;
-  logic                          aged;
-  logic                          shared;
-  logic        [UF_WALKER_W-1:0] leader;
+  cq_uf_walk_e                 state;
+  logic                        start_defect;
+  logic        [ VERTEX_W-1:0] cursor;
+  cq_uf_word_t                 held;
+  logic                        known;
+  logic                        halving;
+  logic        [ VERTEX_W-1:0] previous;
+  logic                        previous_defect;
+  logic                        first;
+  logic                        at_start;
+  logic        [UF_BANK_W-1:0] bank;
+  logic                        aged;
+  logic                        shared;
+  logic        [UF_POOL_W-1:0] leader;
 
   assign bank         = uf_bank(cursor);
   assign current      = cursor;
+  assign busy         = (state != WALK_IDLE);
   assign read_request = (state == WALK_READ);
-  assign done         = (state == WALK_DONE);
-  assign word         = held;
 
   // ===========================================================================
   // Snoop and return
@@ -65,8 +65,6 @@ module cq_uf_walker
   // they only shorten a path.
   logic        snoop_hit;
   cq_uf_word_t snoop_word;
-  logic        parent_hit;
-  cq_uf_word_t parent_word;
   logic        returned;
   cq_uf_word_t observed;
   logic        observed_live;
@@ -79,20 +77,6 @@ module cq_uf_walker
       if (snoop[slot].valid && (snoop[slot].addr == cursor)) begin
         snoop_hit  = 1'b1;
         snoop_word = snoop[slot].word;
-      end
-    end
-  end
-
-  // A commit that moves the cursor under a new parent writes that parent's
-  // root word in the other slot, so the walk can resume without a read
-  always_comb begin
-    parent_hit  = 1'b0;
-    parent_word = snoop[0].word;
-    for (int slot = 0; slot < 2; slot++) begin
-      if (snoop[slot].valid && snoop[slot].word.root
-          && (snoop[slot].addr == snoop_word.payload.link.parent)) begin
-        parent_hit  = 1'b1;
-        parent_word = snoop[slot].word;
       end
     end
   end
@@ -121,6 +105,34 @@ module cq_uf_walker
   assign halve_word    = uf_child_word(generation, previous_defect, observed.payload.link.parent);
 
   // ===========================================================================
+  // Hand-off
+  // ===========================================================================
+
+  // The end of the walk goes to its side in the cycle of the return, merged
+  // with the write slots of that cycle. When the hand-off port of the side is
+  // taken by an older walk, the end is held here and follows the commit
+  // writes until the port is free.
+  cq_uf_found_t ended;
+  cq_uf_found_t kept;
+
+  always_comb begin
+    ended.vertex       = cursor;
+    ended.word         = observed;
+    ended.start_defect = first ? (observed_live && observed.defect) : start_defect;
+    ended.at_start     = at_start;
+  end
+
+  always_comb begin
+    kept.vertex       = cursor;
+    kept.word         = held;
+    kept.start_defect = start_defect;
+    kept.at_start     = at_start;
+  end
+
+  assign found_valid = (returned && !descend) || (state == WALK_HOLD);
+  assign found       = (state == WALK_HOLD) ? uf_follow(kept, snoop, generation) : ended;
+
+  // ===========================================================================
   // Walk
   // ===========================================================================
 
@@ -133,7 +145,7 @@ module cq_uf_walker
   end
 
   always_ff @(posedge clk) begin
-    if (read_grant) leader <= UF_WALKER_W'(ID);
+    if (read_grant) leader <= UF_POOL_W'(ID);
     else if (shared) leader <= issued_id[bank];
   end
 
@@ -150,9 +162,6 @@ module cq_uf_walker
       halving  <= 1'b0;
       first    <= 1'b1;
       at_start <= 1'b1;
-    end else if (retire) begin
-      state <= WALK_IDLE;
-      known <= 1'b0;
     end else begin
       unique case (state)
         WALK_READ: begin
@@ -162,7 +171,8 @@ module cq_uf_walker
 
         WALK_WAIT: begin
           if (returned) begin
-            state <= descend ? WALK_READ : WALK_DONE;
+            if (descend) state <= WALK_READ;
+            else state <= handoff ? WALK_IDLE : WALK_HOLD;
             first <= 1'b0;
             known <= 1'b0;
             if (descend) halving <= !halving;
@@ -172,14 +182,9 @@ module cq_uf_walker
           end
         end
 
-        // A root that was linked since it was found sends the walk on to its
-        // new parent, and a non-member that joined does the same
-        WALK_DONE: begin
-          if (snoop_hit && !snoop_word.root && !parent_hit) begin
-            state   <= WALK_READ;
-            halving <= 1'b0;
-          end
-          if (snoop_hit && !snoop_word.root) at_start <= 1'b0;
+        WALK_HOLD: begin
+          if (handoff) state <= WALK_IDLE;
+          at_start <= found.at_start;
         end
 
         default: ;
@@ -213,19 +218,10 @@ module cq_uf_walker
           end
         end
 
-        // An operand that was no member when it was read can become one
-        // before its request commits, and its defect bit is taken then
-        WALK_DONE: begin
-          if (snoop_hit && at_start)
-            start_defect <= uf_live(snoop_word, generation) && snoop_word.defect;
-          if (snoop_hit) begin
-            if (snoop_word.root) begin
-              held <= snoop_word;
-            end else begin
-              cursor <= snoop_word.payload.link.parent;
-              if (parent_hit) held <= parent_word;
-            end
-          end
+        WALK_HOLD: begin
+          cursor       <= found.vertex;
+          held         <= found.word;
+          start_defect <= found.start_defect;
         end
 
         default: ;
