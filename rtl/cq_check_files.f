@@ -10,6 +10,7 @@ rtl/check/cq_graph_check.sv
 rtl/check/cq_ingress_check.sv
 rtl/check/cq_status_check.sv
 rtl/check/cq_uf_check.sv
+rtl/check/cq_uf_pool_check.sv
 rtl/check/cq_window_check.sv
 rtl/check/cq_grow_check.sv
 rtl/check/cq_peel_check.sv

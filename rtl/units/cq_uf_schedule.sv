@@ -38,6 +38,8 @@ module cq_uf_schedule
 
   // A walker is older than another when its side is nearer the head, side a
   // before side b. Banks and hand-off ports serve the oldest walker first.
+  // Busy walkers hold distinct sides, so one compare serves both orders of a
+  // pair. The row of a free walker is never used.
   logic [UF_POOL-1:0][UF_SIDE_W-1:0] walker_age;
   logic [UF_POOL-1:0][  UF_POOL-1:0] older;
 
@@ -45,9 +47,14 @@ module cq_uf_schedule
     for (int walker = 0; walker < UF_POOL; walker++) begin
       walker_age[walker] = {walker_owner[walker] - head, walker_owner_side[walker]};
     end
+    older = '0;
     for (int walker = 0; walker < UF_POOL; walker++) begin
-      for (int other = 0; other < UF_POOL; other++) begin
-        older[walker][other] = walker_busy[other] && (walker_age[other] < walker_age[walker]);
+      for (int other = 0; other < walker; other++) begin
+        logic below;
+
+        below                = walker_age[other] < walker_age[walker];
+        older[walker][other] = walker_busy[other] && below;
+        older[other][walker] = walker_busy[walker] && !below;
       end
     end
   end
