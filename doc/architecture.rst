@@ -237,20 +237,21 @@ gets at most one response per cycle.
 
 Every port is ready while the request table has room for a request on
 every port and no generation change is pending, so ready never depends on
-valid. The table holds 64 requests at ``MAX_DISTANCE`` 17 and 16 in the
-reduced build. The requests of one cycle take consecutive entries. Each
-entry walks its operands to their roots with path halving, ``a`` always and
-``b`` for a union, and the entries commit in table order. Defect, union and
-boundary requests commit one per cycle at the head of the table, as the
-commit stage is the only writer of roots and new members. A find at the
-head commits together with the finds behind it, up to one per port, as
-long as each of them has reached its root, because a group of finds writes
-nothing. ``cq_grow`` keeps the kinds apart (defects while loading, finds in
-a pass, unions and boundary requests in the union phase, finds only on the
-peel port), so finds run up to five per cycle and unions one per cycle. A
-mix of kinds gives the same responses at a lower rate. On an idle table
-a find answers 6 cycles after it is accepted when it names a root, and 4
-cycles more for every link it follows.
+valid. The table holds 32 requests at ``MAX_DISTANCE`` 17 and 16 in the
+reduced build. The requests of one cycle take consecutive entries. The
+operands of each entry, ``a`` always and ``b`` for a union, are walked to
+their roots with path halving by walkers of a pool apart from the table, and
+the entries commit in table order. Defect, union and boundary requests
+commit one per cycle at the head of the table, as the commit stage is the
+only writer of roots and new members. A find at the head commits together
+with the finds behind it, up to one per port, as long as each of them has
+reached its root, because a group of finds writes nothing. ``cq_grow`` keeps
+the kinds apart (defects while loading, finds in a pass, unions and boundary
+requests in the union phase, finds only on the peel port), so finds run up
+to five per cycle and unions one per cycle. A mix of kinds gives the same
+responses at a lower rate. On an idle table a find answers 6 cycles after it
+is accepted when it names a root, and 4 cycles more for every link it
+follows. A request that has to wait for a walker answers later by its wait.
 
 The conflicts between requests in flight are resolved as listed below.
 
@@ -261,11 +262,18 @@ The conflicts between requests in flight are resolved as listed below.
    * - Conflict
      - Resolution
    * - walks on one bank in one cycle
-     - The bank reads for the oldest entry, and the others wait.
+     - The bank reads for the oldest walk, and the others wait. A walk is
+       older when its entry is nearer the head, side ``a`` before side ``b``.
    * - walks waiting on one word
      - A walk that has waited a full cycle for a word takes the data of
-       another entry's read of that word, so finds that meet at one root
+       another walk's read of that word, so finds that meet at one root
        share its reads.
+   * - sides waiting for a walker
+     - Free walkers are given in table order, and no younger side takes a
+       walker while an older one waits.
+   * - walks ending on one hand-off port in one cycle
+     - The older end goes to its side, and the younger walker holds its end
+       for a later cycle.
    * - finds that end at one root
      - They commit in one group and report the same root state.
    * - unions on one root
@@ -273,10 +281,10 @@ The conflicts between requests in flight are resolved as listed below.
        takes the root words written by the commit before it from the two
        write slots, ahead of the RAM.
    * - a root linked under another root after a walk found it
-     - The root is locked out of the commit, and the walk follows the new
-       parent from the next cycle (from the write slot, without a read,
-       when that commit wrote the parent). A union commits only on roots
-       that are current.
+     - The root is locked out of the commit. A finished side moves to the
+       new parent in the next cycle and takes its root word from the other
+       write slot, without a read. A walk in progress follows the new parent
+       with a read. A union commits only on roots that are current.
    * - two commit writes in one bank
      - The second write waits one cycle, and nothing commits in that
        cycle.
@@ -290,6 +298,109 @@ smallest odd constant, chosen at elaboration, for which the two ends of
 every spatial and time edge fall in different banks (5 at
 ``MAX_DISTANCE`` 17). Per-decode validity comes from 6-bit generation tags,
 and a background scrubber clears stale tags in idle bank cycles.
+
+Each entry holds a state for each of its two operand sides, listed below.
+Side ``a`` is walked for every request but a defect, and side ``b`` for a
+union only.
+
+.. list-table:: Side states of a request entry
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - ``SIDE_NONE``
+     - The operand is not walked, or the entry is free.
+   * - ``SIDE_WAIT``
+     - The operand needs a walker and has none.
+   * - ``SIDE_WALK``
+     - A walker of the pool walks the operand.
+   * - ``SIDE_DONE``
+     - The walk has ended. The side holds the end vertex, its word, the
+       defect bit of the operand and whether the end vertex is still the
+       operand itself.
+
+An assignment cursor marks the first entry that may still have a waiting
+side. It is kept as an offset from the head, from 0 to ``UF_ENTRIES``, so
+that an empty and a fully assigned table differ and the cursor never falls
+behind the head. In every cycle the ``UF_PORTS`` entries from the cursor,
+the requests accepted in that cycle included, are offered the free walkers
+in table order, side ``a`` before side ``b``, and the free walkers are
+taken lowest index first. The first side that gets no walker stops every
+younger one. A request accepted while nothing older waits and a walker is
+free starts its walk in its acceptance cycle, which keeps the latencies
+given above.
+
+A walker reads the word of its cursor, halves the path, and takes a commit
+write to its cursor in place of a read still in flight. Its walk ends on the
+return of its last read, when the word is a live root or the operand is not
+a member. The end is handed to the side in that cycle, merged with the write
+slots of the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
+The walker is free from the next cycle as well, after the last read of its
+walk has returned, so no read of a finished walk can reach a new owner. A
+walker never waits for the commit of its request.
+
+Ends reach the sides through ``UF_HANDOFFS`` (4) hand-off ports. Side ``s``
+of entry ``e`` listens to port ``(e + 2*s) mod 4``, so consecutive finds and
+the two sides of a union use different ports. A walker whose port is taken
+by an older walk in the same cycle holds its end and follows the write slots
+until the port is free.
+
+A finished side compares its vertex with the two write slots in every
+cycle. A root word written to the vertex replaces the word of the side. A
+child word moves the side to the new parent, and the commit that wrote it
+wrote the root word of that parent in the other slot, which the side takes.
+While the end vertex is still the operand, the side also takes the defect
+bit of the written word, so an operand that joined a cluster after its walk
+keeps its own defect bit. A compare is used rather than a new walk at the
+head because a new walk would add a read of at least 4 cycles to every
+union that follows another union on the same root, the case that the
+forwarding at the head exists for. The compare costs two vertex compares per
+side.
+
+The two write slots hold the logical pair of one commit. When both words
+fall in one bank, the bank writes slot 0 in the cycle after the commit, and
+the second word moves to slot 0 in the cycle after that, with no commit in
+between. Both words are in the slots in the first of these cycles, so a
+child word is never seen without the root word of its parent. Sides, group
+members and the head take words from the slots, never from the RAM port.
+
+The sizes and bounds of the pool are listed below.
+
+.. list-table:: Root table sizes and walk bounds
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - ``MAX_DISTANCE`` 17
+     - ``MAX_DISTANCE`` 5
+   * - ``UF_ENTRIES``, requests
+     - 32
+     - 16
+   * - ``UF_POOL``, walkers
+     - 24
+     - 8
+   * - ``UF_HANDOFFS``, hand-off ports
+     - 4
+     - 4
+   * - ``UF_WAIT_BOUND``, cycles
+     - 53
+     - 29
+   * - ``UF_WALK_BOUND``, cycles
+     - 65
+     - 35
+
+The bounds follow from the height of the trees. Union by size at least
+doubles the cluster below the cursor with every link, so a walk follows at
+most ``H = floor(log2 VERTEX_MAX)`` links (12 at ``MAX_DISTANCE`` 17, 6 at
+5). The oldest walk is never held by a bank or a hand-off port, so it
+returns its first word 4 cycles after its start and takes 4 cycles per
+link. The oldest waiting side therefore gets a walker within
+``UF_WAIT_BOUND = 4*(H+1) + 1`` cycles, one cycle after the oldest walk
+ends. Side ``b`` of the head can wait one cycle per read behind side ``a``,
+so a walk at the head ends within ``UF_WALK_BOUND = 5*(H+1)`` cycles of its
+start, or of the cycle its request reached the head when that is later. The
+checker asserts both bounds.
 
 3.6 Support table lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -937,10 +1048,11 @@ has more than 32 in the table, and no lane was ever held by a full table.
      - 0.76
      - 0.71
 
-The table holds 64 requests at ``MAX_DISTANCE`` 17 and opens its ports
-while it holds at most ``UF_ENTRIES - 5``. Growth used at most 32 entries,
-so the upper half of the table was never needed. A table of 32 entries
-holds the lanes in cycles with more than 27 requests, which were 0.55 %,
+These figures were measured with a table of 64 requests at
+``MAX_DISTANCE`` 17, which opens its ports while it holds at most
+``UF_ENTRIES - 5``. Growth used at most 32 entries, so the upper half of
+the table was never needed, and the present table holds 32. A table of 32
+entries holds the lanes in cycles with more than 27 requests, which were 0.55 %,
 2.6 % and 3.5 % of the growth cycles. A copy of the design with 32
 entries was run with the bench of ``make profile`` on the same windows, and
 the results are listed below.
