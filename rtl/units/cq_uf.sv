@@ -181,6 +181,7 @@ module cq_uf
   logic         [  UF_HANDOFFS-1:0]                handoff_valid;
   logic         [  UF_HANDOFFS-1:0][UF_SIDE_W-1:0] handoff_side;
   cq_uf_found_t [  UF_HANDOFFS-1:0]                handoff_found;
+  cq_uf_write_t [              1:0]                writes;
 
   for (genvar entry = 0; entry < UF_ENTRIES; entry++) begin : g_entry
     assign entry_retire[entry] = ((UF_ENTRY_W'(entry) - head) < UF_ENTRY_W'(commit_count));
@@ -255,7 +256,6 @@ module cq_uf
   logic         [UF_BANKS-1:0]                 return_valid;
   logic         [UF_BANKS-1:0][ UF_POOL_W-1:0] return_id;
   cq_uf_word_t  [UF_BANKS-1:0]                 return_word;
-  cq_uf_write_t [         1:0]                 writes;
 
   always_ff @(posedge clk) begin
     for (int walker = 0; walker < UF_POOL; walker++) begin

@@ -24,6 +24,7 @@ package cq_uf_pkg;
   localparam int UF_SIDE_W = $clog2(UF_SIDE_COUNT);
   localparam int UF_POOL = (MAX_DISTANCE > 5) ? 24 : 8;
   localparam int UF_POOL_W = $clog2(UF_POOL);
+  // A power of two, because a side takes its port from its entry index bits
   localparam int UF_HANDOFFS = 4;
   localparam int UF_HANDOFF_W = $clog2(UF_HANDOFFS);
   localparam int UF_PORTS = GROW_LANES + 1;
