@@ -42,7 +42,7 @@ module cq_uf_assign
   logic [WindowSides-1:0][ VERTEX_W-1:0] window_vertex;
   logic [WindowSides-1:0][UF_SIDE_W-1:0] window_side;
   logic [WindowSides-1:0][  WindowW-1:0] window_rank;
-  logic [   UF_PORTS-1:0]                window_settled;
+  logic [   UF_PORTS-1:0]                window_valid;
   logic [    WindowW-1:0]                need_total;
 
   logic [    UF_POOL-1:0][  UF_POOL_W:0] free_rank;
@@ -76,7 +76,7 @@ module cq_uf_assign
       window_vertex[2*position+1] = vertex_b;
       window_side[2*position] = {entry, 1'b0};
       window_side[2*position+1] = {entry, 1'b1};
-      window_settled[position] = in_table || fresh;
+      window_valid[position] = in_table || fresh;
     end
   end
 
@@ -117,7 +117,7 @@ module cq_uf_assign
     assign_advance = '0;
     blocked        = 1'b0;
     for (int position = 0; position < UF_PORTS; position++) begin
-      blocked = blocked || !window_settled[position]
+      blocked = blocked || !window_valid[position]
               || (window_need[2*position] && !window_given[2*position])
               || (window_need[2*position+1] && !window_given[2*position+1]);
       if (!blocked) assign_advance = (UF_ENTRY_W + 1)'(position + 1);
