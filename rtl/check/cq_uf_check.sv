@@ -8,61 +8,47 @@ module cq_uf_check
   import cq_pkg::*;
   import cq_uf_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           decode_start,
-    input logic                                           init_done,
-    input logic         [  UF_PORTS-1:0]                  port_valid,
-    input logic         [  UF_PORTS-1:0]                  port_ready,
-    input cq_uf_req_t   [  UF_PORTS-1:0]                  port_req,
-    input logic         [  UF_PORTS-1:0][ UF_ENTRY_W-1:0] port_slot,
-    input logic         [UF_ENTRY_W-1:0]                  head,
-    input logic         [UF_ENTRY_W-1:0]                  tail,
-    input cq_uf_req_t   [UF_ENTRIES-1:0]                  entry_req,
-    input logic         [UF_ENTRIES-1:0][  UF_PORT_W-1:0] entry_port,
-    input logic         [UF_COUNT_W-1:0]                  accept_count,
-    input logic         [UF_COUNT_W-1:0]                  commit_count,
-    input logic         [  UF_PORTS-1:0]                  group_take,
-    input logic         [  UF_PORTS-1:0][  UF_PORT_W-1:0] group_port,
-    input logic         [  UF_PORTS-1:0]                  group_find,
-    input logic         [  UF_PORTS-1:0]                  rsp_valid,
-    input cq_uf_rsp_t   [  UF_PORTS-1:0]                  rsp,
-    input logic         [  UF_ENTRY_W:0]                  count,
-    input logic                                           commit,
-    input cq_uf_req_t                                     head_req,
-    input logic         [UF_WALKERS-1:0]                  walker_start,
-    input logic         [UF_WALKERS-1:0]                  walker_retire,
-    input logic         [UF_WALKERS-1:0]                  walker_done,
-    input logic         [UF_WALKERS-1:0][   VERTEX_W-1:0] walker_current,
-    input logic         [UF_WALKERS-1:0]                  walker_request,
-    input logic         [UF_WALKERS-1:0][  UF_BANK_W-1:0] walker_bank,
-    input logic         [  UF_BANKS-1:0]                  read_valid,
-    input logic         [  UF_BANKS-1:0]                  issued_valid,
-    input logic         [  UF_BANKS-1:0][  UF_WORD_W-1:0] issued_word,
-    input logic         [UF_WALKERS-1:0]                  walker_grant,
-    input logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] read_id,
-    input logic         [  UF_BANKS-1:0]                  return_valid,
-    input logic         [  UF_BANKS-1:0][UF_WALKER_W-1:0] return_id,
-    input cq_uf_write_t [           1:0]                  writes,
-    input logic         [  UF_SIDES-1:0][   VERTEX_W-1:0] side_vertex,
-    input logic         [  UF_SIDES-1:0]                  side_root,
-    input logic         [  UF_SIDES-1:0]                  side_stale,
-    input logic         [  UF_SIDES-1:0]                  side_forward,
-    input cq_uf_word_t  [  UF_SIDES-1:0]                  side_current,
-    input cq_uf_state_t [  UF_SIDES-1:0]                  side_state,
-    input logic         [  UF_BANKS-1:0]                  halve_valid,
-    input logic         [  UF_BANKS-1:0]                  halve_accept,
-    input logic         [  UF_TAG_W-1:0]                  generation,
-    input logic                                           advance,
-    input logic         [  UF_SIDES-1:0]                  side_done,
-    input cq_uf_word_t  [  UF_SIDES-1:0]                  side_word,
-    input logic         [  UF_BANKS-1:0]                  bank_write_valid,
-    input logic         [  UF_BANKS-1:0][   VERTEX_W-1:0] bank_write_vertex,
-    input cq_uf_word_t  [  UF_BANKS-1:0]                  bank_write_data
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          decode_start,
+    input logic                                          init_done,
+    input logic         [  UF_PORTS-1:0]                 port_valid,
+    input logic         [  UF_PORTS-1:0]                 port_ready,
+    input cq_uf_req_t   [  UF_PORTS-1:0]                 port_req,
+    input logic         [  UF_PORTS-1:0][UF_ENTRY_W-1:0] port_slot,
+    input logic         [UF_ENTRY_W-1:0]                 head,
+    input logic         [UF_ENTRY_W-1:0]                 tail,
+    input cq_uf_req_t   [UF_ENTRIES-1:0]                 entry_req,
+    input logic         [UF_ENTRIES-1:0][ UF_PORT_W-1:0] entry_port,
+    input logic         [UF_COUNT_W-1:0]                 accept_count,
+    input logic         [UF_COUNT_W-1:0]                 commit_count,
+    input logic         [  UF_PORTS-1:0]                 group_take,
+    input logic         [  UF_PORTS-1:0][ UF_PORT_W-1:0] group_port,
+    input logic         [  UF_PORTS-1:0]                 group_find,
+    input logic         [  UF_PORTS-1:0]                 rsp_valid,
+    input cq_uf_rsp_t   [  UF_PORTS-1:0]                 rsp,
+    input logic         [  UF_ENTRY_W:0]                 count,
+    input logic                                          commit,
+    input cq_uf_req_t                                    head_req,
+    input cq_uf_write_t [           1:0]                 writes,
+    input logic         [  UF_SIDES-1:0][  VERTEX_W-1:0] side_vertex,
+    input logic         [  UF_SIDES-1:0]                 side_root,
+    input logic         [  UF_SIDES-1:0]                 side_stale,
+    input logic         [  UF_SIDES-1:0]                 side_forward,
+    input cq_uf_word_t  [  UF_SIDES-1:0]                 side_current,
+    input cq_uf_state_t [  UF_SIDES-1:0]                 side_state,
+    input logic         [  UF_BANKS-1:0]                 halve_valid,
+    input logic         [  UF_BANKS-1:0]                 halve_accept,
+    input logic         [  UF_TAG_W-1:0]                 generation,
+    input logic                                          advance,
+    input logic         [  UF_SIDES-1:0]                 side_done,
+    input cq_uf_word_t  [  UF_SIDES-1:0]                 side_word,
+    input logic         [  UF_BANKS-1:0]                 bank_write_valid,
+    input logic         [  UF_BANKS-1:0][  VERTEX_W-1:0] bank_write_vertex,
+    input cq_uf_word_t  [  UF_BANKS-1:0]                 bank_write_data
 );
   localparam int SideA = 0;
   localparam int SideB = 1;
-  localparam int CountW = $clog2(VERTEX_MAX + 1);
 
   default clocking @(posedge clk);
   endclocking
@@ -175,79 +161,6 @@ module cq_uf_check
     end
   end
 
-  // A bank serves the oldest walker that waits on it
-  for (genvar walker = 0; walker < UF_WALKERS; walker++) begin : g_age
-    logic [UF_WALKER_W-1:0] age;
-    logic [UF_WALKER_W-1:0] served_age;
-
-    assign age        = UF_WALKER_W'(walker) - {head, 1'b0};
-    assign served_age = read_id[walker_bank[walker]] - {head, 1'b0};
-
-    bank_oldest_first :
-    assert property (walker_request[walker] |-> read_valid[walker_bank[walker]]
-                     && served_age <= age)
-    else $error("bank %0d served a younger walker than %0d", walker_bank[walker], walker);
-  end
-
-  // A found root that a commit links under another root is left for the new
-  // parent in the next cycle, so no request completes on a stale root
-  for (genvar walker = 0; walker < UF_WALKERS; walker++) begin : g_replay
-    logic                linked;
-    logic [VERTEX_W-1:0] parent;
-
-    always_comb begin
-      linked = 1'b0;
-      parent = '0;
-      for (int slot = 0; slot < 2; slot++) begin
-        if (writes[slot].valid && writes[slot].addr == walker_current[walker]
-            && !writes[slot].word.root) begin
-          linked = 1'b1;
-          parent = writes[slot].word.payload.link.parent;
-        end
-      end
-    end
-
-    logic                replay;
-    logic [VERTEX_W-1:0] replay_parent;
-
-    always_ff @(posedge clk) begin
-      replay        <= rst_n && walker_done[walker] && linked && !walker_start[walker]
-                    && !walker_retire[walker];
-      replay_parent <= parent;
-    end
-
-    replay_after_link :
-    assert property (replay |-> walker_current[walker] == replay_parent)
-    else $error("walker %0d completed on a root that was linked", walker);
-  end
-
-  // A walker leaves its wait without a grant of its own only for a read of
-  // its word issued after it had already waited a full cycle
-  for (genvar walker = 0; walker < UF_WALKERS; walker++) begin : g_share
-    logic matching;
-    logic waited;
-    logic waiting;
-    logic denied;
-    logic matched;
-
-    assign matching = issued_valid[walker_bank[walker]]
-                    && issued_word[walker_bank[walker]] == uf_word(
-        walker_current[walker]
-    );
-
-    always_ff @(posedge clk) begin
-      waited  <= rst_n && waiting;
-      waiting <= rst_n && walker_request[walker];
-      denied  <= walker_request[walker] && !walker_grant[walker];
-      matched <= matching;
-    end
-
-    shared_read_after_wait :
-    assert property (waiting && denied && !walker_request[walker] && !walker_start[walker]
-                     |-> waited && matched)
-    else $error("walker %0d took a read it had not waited for", walker);
-  end
-
   // A word written by the previous commit is used from the write slot
   for (genvar side = 0; side < UF_SIDES; side++) begin : g_forward
     forwarding_used :
@@ -267,33 +180,6 @@ module cq_uf_check
   union_on_current_roots :
   assert property (commit && head_req.op == UF_UNION |-> !side_stale[SideA] && !side_stale[SideB])
   else $error("union committed on a root that was linked since it was found");
-
-  // ===========================================================================
-  // Finds terminate
-  // ===========================================================================
-
-  // A find reads at most one word per level, so a chain longer than the table
-  // would be a cycle
-  for (genvar walker = 0; walker < UF_WALKERS; walker++) begin : g_walker
-    logic [CountW-1:0] steps;
-    logic              stepped;
-
-    always_comb begin
-      stepped = 1'b0;
-      for (int bank = 0; bank < UF_BANKS; bank++) begin
-        if (return_valid[bank] && int'(return_id[bank]) == walker) stepped = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || walker_start[walker]) steps <= '0;
-      else if (stepped && steps != '1) steps <= steps + 1'b1;
-    end
-
-    find_terminates :
-    assert property (int'(steps) < VERTEX_MAX)
-    else $error("walker %0d read %0d words without reaching a root", walker, steps);
-  end
 
   // ===========================================================================
   // Roots and links
@@ -339,6 +225,17 @@ module cq_uf_check
                    && (!writes[0].valid || writes[0].word.root
                        || (writes[1].valid && writes[0].word.payload.link.parent == writes[1].addr)))
   else $error("child in a write slot without its root beside it");
+
+  // Finished sides follow a link without a read, so a child word always has
+  // the root word of its parent in the other slot. The second cycle of a
+  // split holds the root word alone in slot 0.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_parent
+    child_beside_parent :
+    assert property (writes[slot].valid && !writes[slot].word.root
+                     |-> writes[1-slot].valid && writes[1-slot].word.root
+                     && writes[1-slot].addr == writes[slot].word.payload.link.parent)
+    else $error("child word in slot %0d without the root word of its parent", slot);
+  end
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot_tag
     slot_tag_recent :
@@ -632,19 +529,6 @@ bind cq_uf cq_uf_check u_uf_check (
     .count            (count),
     .commit           (head_commit),
     .head_req         (entry_req[head]),
-    .walker_start     (walker_start),
-    .walker_retire    (walker_retire),
-    .walker_done      (walker_done),
-    .walker_current   (walker_current),
-    .walker_request   (walker_request),
-    .walker_bank      (walker_bank),
-    .read_valid       (read_valid),
-    .issued_valid     (issued_valid),
-    .issued_word      (issued_word),
-    .walker_grant     (walker_grant),
-    .read_id          (read_id),
-    .return_valid     (return_valid),
-    .return_id        (return_id),
     .writes           (writes),
     .side_vertex      (u_commit.side_vertex),
     .side_root        (u_commit.root),
