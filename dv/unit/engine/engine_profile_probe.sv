@@ -21,7 +21,7 @@ module engine_profile_probe
     input logic [GRAPHS-1:0]                 peel_retire,
     input logic [GRAPHS-1:0][   LAYER_W-1:0] final_layers,
     input logic [GRAPHS-1:0][   LAYER_W-1:0] commit_layers,
-    input logic [GRAPHS-1:0][UF_WALKERS-1:0] walker_start
+    input logic [GRAPHS-1:0][   UF_POOL-1:0] walker_start
 );
 
   import "DPI-C" function void cq_profile_cycle(
@@ -46,40 +46,34 @@ module engine_profile_probe
     input int walking,
     input int finished,
     input int starts,
-    input int resumed
+    input int waiting
   );
 
   // ---------------------------------------------------------------------------
-  // Walkers of cq_uf
+  // Walkers and sides of cq_uf
   // ---------------------------------------------------------------------------
-  // Walker 2*entry + side of every graph, read through the hierarchy of
-  // engine_wrap, into which the probe is bound. A walk is in progress in
-  // WALK_READ and WALK_WAIT, finished in WALK_DONE until its entry commits,
-  // and sent on again from WALK_DONE to WALK_READ when a commit links the
-  // root it found.
-  logic [GRAPHS-1:0][UF_WALKERS-1:0][1:0] walk_state;
-  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_busy;
-  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_done;
-  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_resumed;
-  logic [GRAPHS-1:0][UF_WALKERS-1:0]      walk_done_q;
+  // Read through the hierarchy of engine_wrap, into which the probe is bound.
+  // A walk is in progress in WALK_READ and WALK_WAIT. It is finished while its
+  // walker holds the end for a hand-off port (WALK_HOLD) and while its side
+  // keeps the end until the request commits (SIDE_DONE). A side in SIDE_WAIT
+  // waits for a free walker.
+  logic [GRAPHS-1:0][UF_POOL-1:0]       walk_busy;
+  logic [GRAPHS-1:0][UF_POOL-1:0]       walk_held;
+  logic [GRAPHS-1:0][UF_SIDE_COUNT-1:0] side_done;
+  logic [GRAPHS-1:0][UF_SIDE_COUNT-1:0] side_waiting;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_walk_graph
-    for (genvar e = 0; e < UF_ENTRIES; e++) begin : g_walk_entry
-      for (genvar s = 0; s < UF_SIDES; s++) begin : g_walk_side
-        assign walk_state[g][e*UF_SIDES+s] =
-            engine_wrap.g_engine[g].u_uf.g_entry[e].g_side[s].u_walker.state;
-      end
-    end
-    for (genvar w = 0; w < UF_WALKERS; w++) begin : g_walk_walker
-      assign walk_busy[g][w]    = (walk_state[g][w] == WALK_READ) || (walk_state[g][w] == WALK_WAIT);
-      assign walk_done[g][w]    = (walk_state[g][w] == WALK_DONE);
-      assign walk_resumed[g][w] = walk_done_q[g][w] && (walk_state[g][w] == WALK_READ);
-    end
-  end
+    for (genvar w = 0; w < UF_POOL; w++) begin : g_walk_walker
+      cq_uf_walk_e state;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) walk_done_q <= '0;
-    else walk_done_q <= walk_done;
+      assign state           = engine_wrap.g_engine[g].u_uf.g_walker[w].u_walker.state;
+      assign walk_busy[g][w] = (state == WALK_READ) || (state == WALK_WAIT);
+      assign walk_held[g][w] = (state == WALK_HOLD);
+    end
+    for (genvar s = 0; s < UF_SIDE_COUNT; s++) begin : g_walk_side
+      assign side_done[g][s]    = (engine_wrap.g_engine[g].u_uf.side_state[s] == SIDE_DONE);
+      assign side_waiting[g][s] = (engine_wrap.g_engine[g].u_uf.side_state[s] == SIDE_WAIT);
+    end
   end
 
   // Calls are made only under +profile, so the regression runs without them
@@ -90,8 +84,9 @@ module engine_profile_probe
   always_ff @(posedge clk) begin
     if (rst_n && enabled) begin
       for (int g = 0; g < GRAPHS; g++) begin
-        cq_profile_walkers(g, $countones(walk_busy[g]), $countones(walk_done[g]),
-                           $countones(walker_start[g]), $countones(walk_resumed[g]));
+        cq_profile_walkers(g, $countones(walk_busy[g]),
+                           $countones(walk_held[g]) + $countones(side_done[g]),
+                           $countones(walker_start[g]), $countones(side_waiting[g]));
         cq_profile_cycle(g, int'(grow_state[g]), int'(pass_issuing[g]), $countones(fill_lanes[g]),
                          $countones(lane_valid[g] & lane_ready[g]),
                          int'(|lane_valid[g] && !(|lane_ready[g])), int'(uf_count[g]),

@@ -918,25 +918,25 @@ struct CycleHistogram {
 };
 
 // Walkers of cq_uf in the cycles of one phase. A walk is in progress in
-// WALK_READ or WALK_WAIT and finished in WALK_DONE until its entry commits.
-// The sides accepted in a cycle start their walks at the next clock edge, so
-// in progress plus started counts every side that holds or takes a walker
-// when walkers are held only while walking. In progress plus finished is what
-// walkers held until their entry commits, as today, would need.
+// WALK_READ or WALK_WAIT, and finished while its end waits for a hand-off port
+// or sits in its side until the request commits. Waiting sides have no walker
+// yet. In progress plus started counts every walk that holds or takes a
+// walker, and in progress plus finished is what walkers held until their
+// request commits would need.
 struct WalkLoad {
   CycleHistogram walking;
   CycleHistogram finished;
   CycleHistogram demand;
   CycleHistogram held;
   CycleHistogram starts;
-  CycleHistogram resumed;
+  CycleHistogram waiting;
 };
 
 struct WalkerSample {
   int walking  = 0;
   int finished = 0;
   int starts   = 0;
-  int resumed  = 0;
+  int waiting  = 0;
 };
 
 bool         profile_on    = false;
@@ -948,9 +948,9 @@ WalkLoad     profile_peel_walks;
 uint64_t     profile_other_walks = 0;
 WalkerSample walker_sample[2];
 
-void profile_walkers(int graph, int walking, int finished, int starts, int resumed) {
+void profile_walkers(int graph, int walking, int finished, int starts, int waiting) {
   if (graph < 0 || graph > 1) return;
-  walker_sample[graph] = WalkerSample{walking, finished, starts, resumed};
+  walker_sample[graph] = WalkerSample{walking, finished, starts, waiting};
 }
 
 void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
@@ -1059,7 +1059,7 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
     walks->demand.add(walkers.walking + walkers.starts);
     walks->held.add(walkers.walking + walkers.finished);
     walks->starts.add(walkers.starts);
-    walks->resumed.add(walkers.resumed);
+    walks->waiting.add(walkers.waiting);
   } else {
     profile_other_walks += static_cast<uint64_t>(walkers.walking + walkers.finished + walkers.starts);
   }
@@ -1330,7 +1330,6 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
                   static_cast<unsigned long long>(grow.walking.cycles),
                   static_cast<unsigned long long>(peel.walking.cycles));
       std::printf("  walks in progress    growth  peeling\n");
-      // the last bin runs to the 128 walkers of a 64-entry table
       static const int bins[] = {0, 1, 5, 9, 13, 17, 25, 33, 2 * 64 + 1};
       for (size_t bin = 0; bin + 1 < sizeof(bins) / sizeof(bins[0]); bin++) {
         int  low = bins[bin], high = bins[bin + 1] - 1;
@@ -1358,7 +1357,7 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
       walk_row("in progress and starting", grow.demand, peel.demand);
       walk_row("in progress and done", grow.held, peel.held);
       walk_row("walks started", grow.starts, peel.starts);
-      walk_row("walks resumed from done", grow.resumed, peel.resumed);
+      walk_row("sides waiting for a walker", grow.waiting, peel.waiting);
       std::printf("  walker cycles outside growth and peeling %llu\n",
                   static_cast<unsigned long long>(profile_other_walks));
     }
@@ -1382,8 +1381,8 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
 
 // Called by engine_profile_probe in every cycle under +profile, the walker
 // counts of a graph just before its cycle
-void cq_profile_walkers(int graph, int walking, int finished, int starts, int resumed) {
-  profile_walkers(graph, walking, finished, starts, resumed);
+void cq_profile_walkers(int graph, int walking, int finished, int starts, int waiting) {
+  profile_walkers(graph, walking, finished, starts, waiting);
 }
 
 // Called by engine_profile_probe in every cycle under +profile
