@@ -43,13 +43,24 @@ FLAGS := --cc --exe --build -j 2 --assert \
          -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
          --Mdir $(BUILD)
 
-.PHONY: test build sustain profile clean
+RUN := $(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7
+
+.PHONY: test part parts build sustain profile clean
 
 test:
 	@mkdir -p $(dir $(BUILD))
 	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
 	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
-	@$(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7 $(RUN_ARGS)
+	@$(RUN) $(RUN_ARGS)
+
+# Regression parts, listed by the bench and run on a bench built beforehand,
+# so that parts side by side never build it at the same time
+parts:
+	@$(BUILD)/Vengine_wrap +parts
+
+part:
+	@test -n "$(PART)" || { echo "FAIL engine_part (no PART given)"; echo "0 passed, 1 failed"; exit 1; }
+	@$(RUN) +part=$(PART) $(RUN_ARGS)
 
 # Full window sweep for the sustained range, kept out of the regression. The
 # four distance groups run side by side and take similar times.

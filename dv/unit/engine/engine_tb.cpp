@@ -1260,6 +1260,40 @@ void cq_profile_cycle(int graph, int grow_state, int pass_issuing, int fills, in
 }
 
 // -----------------------------------------------------------------------------
+// Regression parts
+// -----------------------------------------------------------------------------
+// The regression runs every part in a process of its own, side by side, and
+// tests keep the order of main within a part. Windows drawn from a stream
+// shared between tests are drawn for the tests left out as well, so every
+// test decodes the same windows in any part. The bench stream is drawn in
+// every cycle and cannot be replayed, so a part that does not begin with the
+// first test starts it from its seed. Its bank selections and ready
+// patterns then differ from those of a run of every test.
+const std::vector<std::pair<std::string, std::string>> TEST_PARTS = {
+    {"engine_first_decode_d17",      "random"},
+    {"engine_random_d3",             "random"},
+    {"engine_random_d5",             "random"},
+    {"engine_random_d9",             "random"},
+    {"engine_random_d17",            "random"},
+    {"engine_dead",                  "directed"},
+    {"engine_tops_d5",               "directed"},
+    {"engine_all_events_d17",        "directed"},
+    {"engine_boundary_d3",           "directed"},
+    {"engine_dead_next_to_boundary", "directed"},
+    {"engine_rooting_d9",            "directed"},
+    {"engine_open_top_w1",           "directed"},
+    {"engine_lanes_one_bank",        "directed"},
+    {"engine_lanes_one_root",        "directed"},
+    {"engine_edge_both_ends",        "directed"},
+    {"engine_neighbor_same_group",   "directed"},
+    {"engine_lane_order",            "directed"},
+    {"engine_fusion_overflow",       "directed"},
+    {"engine_noise_d17_0p1",         "noise"},
+    {"engine_noise_d17_0p3",         "noise"},
+    {"engine_sustained_range",       "noise"},
+};
+
+// -----------------------------------------------------------------------------
 // Tests
 // -----------------------------------------------------------------------------
 int main(int argc, char** argv) {
@@ -1268,10 +1302,42 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   // Mutant runs stop at the first problem instead of finishing every case
   fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
+
+  auto plusarg = [&](const std::string& name) {
+    std::string match = context->commandArgsPlusMatch((name + "=").c_str());
+    return match.empty() ? match : match.substr(name.size() + 2);
+  };
+
+  // part names for the regression
+  if (std::string(context->commandArgsPlusMatch("parts")) == "+parts") {
+    std::vector<std::string> parts;
+    for (const auto& entry : TEST_PARTS)
+      if (std::find(parts.begin(), parts.end(), entry.second) == parts.end()) parts.push_back(entry.second);
+    for (const std::string& part : parts) std::printf("%s\n", part.c_str());
+    return 0;
+  }
+
   Bench bench(context.get());
   auto started = std::chrono::steady_clock::now();
 
   int passed = 0, failed = 0;
+
+  // test selection by part or by name
+  const std::string only_part = plusarg("part");
+  const std::string only_test = plusarg("test");
+  int picked = 0;
+  auto wanted = [&](const std::string& name) {
+    auto entry = std::find_if(TEST_PARTS.begin(), TEST_PARTS.end(),
+                              [&](const auto& row) { return row.first == name; });
+    if (entry == TEST_PARTS.end()) {
+      std::printf("FAIL %s (in no regression part)\n", name.c_str());
+      failed++;
+      return only_part.empty() && only_test.empty();
+    }
+    bool pick = (only_part.empty() || entry->second == only_part) && (only_test.empty() || name == only_test);
+    if (pick) picked++;
+    return pick;
+  };
   auto verdict = [&](const std::string& name, const Tally& tally) {
     bool pass = tally.decodes > 0 && tally.failures == 0;
     std::printf("%s %s (%d decodes, %d failing, %llu toggles, %llu carries)\n", pass ? "PASS" : "FAIL", name.c_str(),
@@ -1343,7 +1409,7 @@ int main(int argc, char** argv) {
   // of reset plus the cycles of the same window decoded again. The bench
   // random stream is put back afterwards so that the later tests see the
   // same stimulus as without this case.
-  {
+  if (wanted("engine_first_decode_d17")) {
     constexpr uint64_t SWEEP_CYCLES = 1230;
     Tally tally;
     Decode decode = directed("first decode", 0, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
@@ -1375,31 +1441,35 @@ int main(int argc, char** argv) {
 
   // random windows per distance
   for (int distance : {3, 5, 9, 17}) {
+    std::string name = "engine_random_d" + std::to_string(distance);
+    bool decoded = wanted(name);
     Tally tally;
     int count = distance == 17 ? 30 : distance == 9 ? 120 : 200;
     for (int i = 0; i < count; i++) {
       Decode decode = random_decode(rng, distance, i, false);
       decode.name = "random d" + std::to_string(distance) + " #" + std::to_string(i);
-      check(bench, decode, tally);
+      if (decoded) check(bench, decode, tally);
     }
     rates[distance] = tally;
-    verdict("engine_random_d" + std::to_string(distance), tally);
+    if (decoded) verdict(name, tally);
   }
 
   // dead stabilizers and qubits
   {
+    bool decoded = wanted("engine_dead");
     Tally tally;
     for (int i = 0; i < 120; i++) {
       int distance = 3 + 2 * static_cast<int>(rng() % 4);
       Decode decode = random_decode(rng, distance, i, true);
       decode.name = "dead #" + std::to_string(i);
-      check(bench, decode, tally);
+      if (decoded) check(bench, decode, tally);
     }
-    verdict("engine_dead", tally);
+    if (decoded) verdict("engine_dead", tally);
   }
 
   // every top and window kind at d = 5
   {
+    bool decoded = wanted("engine_tops_d5");
     Tally tally;
     for (int i = 0; i < 80; i++) {
       Decode decode;
@@ -1415,13 +1485,13 @@ int main(int argc, char** argv) {
       }
       decode.defects = random_defects(rng, decode.bank, decode.graph, decode.geometry, 0.06);
       decode.name = "tops #" + std::to_string(i);
-      check(bench, decode, tally);
+      if (decoded) check(bench, decode, tally);
     }
-    verdict("engine_tops_d5", tally);
+    if (decoded) verdict("engine_tops_d5", tally);
   }
 
   // every event set, normal window and closure at d = 17
-  {
+  if (wanted("engine_all_events_d17")) {
     Tally tally;
     for (int i = 0; i < 2; i++) {
       Decode decode;
@@ -1442,7 +1512,7 @@ int main(int argc, char** argv) {
   }
 
   // single defects and pairs on boundary vertices at d = 3
-  {
+  if (wanted("engine_boundary_d3")) {
     Tally tally;
     for (int graph = 0; graph < 2; graph++)
       for (int layers = 1; layers <= 2; layers++)
@@ -1468,7 +1538,7 @@ int main(int argc, char** argv) {
   }
 
   // a dead stabilizer next to a boundary, with defects beside it
-  {
+  if (wanted("engine_dead_next_to_boundary")) {
     Tally tally;
     for (int graph = 0; graph < 2; graph++)
       for (int distance : {3, 5}) {
@@ -1497,7 +1567,7 @@ int main(int argc, char** argv) {
   }
 
   // two defects four edges apart at d = 9, split between time and space
-  {
+  if (wanted("engine_rooting_d9")) {
     Tally tally;
     const int steps[][2] = {{4, 0}, {0, 4}, {2, 2}, {1, 3}, {3, 1}};
     for (int graph = 0; graph < 2; graph++)
@@ -1521,7 +1591,7 @@ int main(int argc, char** argv) {
   }
 
   // a lone defect reaching the open top of a normal window at w = 1
-  {
+  if (wanted("engine_open_top_w1")) {
     Tally tally;
     for (int distance : {3, 5, 9})
       for (int graph = 0; graph < 2; graph++)
@@ -1545,7 +1615,7 @@ int main(int argc, char** argv) {
   // The four defects are the whole stream, so the first pass, and every pass
   // while they keep an edge that is not full, pops them as one group. Their
   // four lane requests then go to the same bank in one cycle.
-  {
+  if (wanted("engine_lanes_one_bank")) {
     Tally tally;
     for (int distance : {5, 17})
       for (int graph = 0; graph < 2; graph++)
@@ -1584,7 +1654,7 @@ int main(int argc, char** argv) {
   // ascending order, so the next pass pops four members of the one cluster
   // together and each lane's find walks to the same root. The cluster starts
   // at the patch edge so that it stops at the boundary within a few steps.
-  {
+  if (wanted("engine_lanes_one_root")) {
     Tally tally;
     for (int distance : {9, 17})
       for (int graph = 0; graph < 2; graph++)
@@ -1631,7 +1701,7 @@ int main(int argc, char** argv) {
   // together and two lanes add support to that edge in the same cycle. At
   // class 3 this repeats for four passes before the edge is full. A dead
   // qubit on the shared edge makes it full from both lanes at once.
-  {
+  if (wanted("engine_edge_both_ends")) {
     Tally tally;
     for (int distance : {5, 17})
       for (int graph = 0; graph < 2; graph++)
@@ -1662,7 +1732,7 @@ int main(int argc, char** argv) {
   // of u grows the u-v edge while the lane of v reads the inactive cluster of
   // v, and in the third pass that edge becomes full and joins the clusters.
   // A vertex at the patch edge ends growth at the boundary soon after.
-  {
+  if (wanted("engine_neighbor_same_group")) {
     Tally tally;
     for (int distance : {9, 17})
       for (int graph = 0; graph < 2; graph++)
@@ -1703,7 +1773,7 @@ int main(int argc, char** argv) {
   // third pass then pops the high pair followed by two lower joined vertices,
   // and the lanes must take that group in ascending address. The high pair
   // meets in the fourth step, which ends growth.
-  {
+  if (wanted("engine_lane_order")) {
     Tally tally;
     for (int distance : {5, 17})
       for (int graph = 0; graph < 2; graph++)
@@ -1746,7 +1816,7 @@ int main(int argc, char** argv) {
   // step fills every class-0 edge at once, so fusions arrive from four lanes
   // faster than the union phase drains them and the store overflows. The
   // 34-layer windows at d = 17 are in engine_all_events_d17.
-  {
+  if (wanted("engine_fusion_overflow")) {
     Tally tally;
     struct Case {
       int      distance;
@@ -1789,19 +1859,26 @@ int main(int argc, char** argv) {
   Figures full_window;
   {
     std::mt19937_64 local(41);
-    std::printf("  noise at d 17, w 17, 34 layers, cycles per decode and root-table requests per cycle\n");
-    std::printf("  p        windows  growth mean  worst  peel mean  worst  total mean  worst  requests mean  worst\n");
+    bool low  = wanted("engine_noise_d17_0p1");
+    bool high = wanted("engine_noise_d17_0p3");
+    if (low || high) {
+      std::printf("  noise at d 17, w 17, 34 layers, cycles per decode and root-table requests per cycle\n");
+      std::printf("  p        windows  growth mean  worst  peel mean  worst  total mean  worst  requests mean  worst\n");
+    }
     std::vector<std::pair<double, Figures>> rows;
     for (double rate : {0.001, 0.003}) {
+      bool    decoded = rate < 0.002 ? low : high;
       Tally   tally;
       Figures figures;
       for (int i = 0; i < 200; i++) {
         Decode decode = directed("noise", i & 1, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
         decode.defects = noise_defects(local, decode.graph, 17, 34, rate);
+        if (!decoded) continue;
         Observed seen;
         check(bench, decode, tally, &seen);
         figures.add(seen);
       }
+      if (!decoded) continue;
       std::printf("  %.1f %%    %7d  %11.1f  %5llu  %9.1f  %5llu  %10.1f  %5llu  %13.3f  %5.3f\n",
                   rate * 100, figures.windows, figures.mean(figures.grow),
                   static_cast<unsigned long long>(figures.grow_worst), figures.mean(figures.peel),
@@ -1819,7 +1896,7 @@ int main(int argc, char** argv) {
   // 96 cycles while its mean decode takes at most 96 w cycles. Every point
   // runs 20 to 100 windows and stops past 15,000 cycles, and d = 17 at w = 17
   // reuses the 0.3 % windows above.
-  {
+  if (wanted("engine_sustained_range")) {
     std::mt19937_64 local(43);
     Tally tally;
     std::printf("  sustained range at 0.3 %%, total cycles per decode against 96 w\n");
@@ -1828,6 +1905,10 @@ int main(int argc, char** argv) {
       for (int window : std::set<int>{3, 5, distance}) {
         if (window > distance) continue;
         bool reuse = distance == 17 && window == 17;
+        if (reuse && full_window.windows == 0) {
+          std::printf("  %2d  %2d  in engine_noise_d17_0p3\n", distance, window);
+          continue;
+        }
         Figures figures = reuse ? full_window : Figures();
         for (int i = 0; !reuse; i++) {
           if (i == 100 || (i >= 20 && figures.total >= 15000)) break;
@@ -1852,6 +1933,11 @@ int main(int argc, char** argv) {
     std::printf("  d %2d: %.1f cycles per decode, %.3f root-table requests per cycle\n", distance,
                 static_cast<double>(tally.cycles) / tally.decodes,
                 static_cast<double>(tally.requests) / static_cast<double>(tally.cycles));
+  }
+
+  if (picked == 0) {
+    std::printf("FAIL engine_selection (no test in part '%s' named '%s')\n", only_part.c_str(), only_test.c_str());
+    failed++;
   }
 
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
