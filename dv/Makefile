@@ -18,6 +18,12 @@ RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(
                          $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
 UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/engine/Makefile unit/uf/Makefile unit/support/Makefile unit/common/Makefile))
 
+# The engine bench is built once, and its parts, listed by the bench, run
+# side by side in the regression's slots as unit_engine_<part>. A failed
+# build is counted once, as build_unit_engine, and runs no part.
+SPLIT_UNITS := $(filter engine,$(notdir $(UNIT_DIRS)))
+WHOLE_UNITS := $(filter-out $(SPLIT_UNITS),$(notdir $(UNIT_DIRS)))
+
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Tests that have never passed, each a listed known issue
@@ -89,8 +95,9 @@ test:
 	    exit (failed > 0 || passed + failed + expected == 0) ? 1 : 0 }'
 
 # Make starts prerequisites in the order given, so the longest chains come
-# first: the top-level builds with their tests, then the engine bench.
-regression: $(TOP_BUILDS:%=top-%) unit-tests
+# first: the engine build with its parts, the top-level builds with their
+# tests, then the other unit benches.
+regression: $(SPLIT_UNITS:%=unit-build-%) $(TOP_BUILDS:%=top-%) unit-tests
 
 # The model library is made once before the builds, which then only find it
 # up to date. A failed make of it fails every build that needs it.
@@ -99,34 +106,73 @@ regression: $(TOP_BUILDS:%=top-%) unit-tests
 # hold back the output of a line that starts a make, so a failure is printed
 # with a single write to keep it whole beside the lines of other jobs.
 define build_or_fail
-$(MAKE) --no-print-directory build-$(1) > $(RESULTS)/build_$(1).log 2>&1 || { \
+start=$$(date +%s); \
+if $(MAKE) --no-print-directory build-$(1) > $(RESULTS)/build_$(1).log 2>&1; then \
+  echo "build_$(1): $$(($$(date +%s) - start)) s"; \
+else \
   rm -f $(2)/Vcq_top; \
   echo "0 1 build_$(1)" > $(RESULTS)/build_$(1).result; \
-  { tail -n 40 $(RESULTS)/build_$(1).log; echo "FAIL build_$(1)"; } > $(RESULTS)/build_$(1).shown; \
-  cat $(RESULTS)/build_$(1).shown; }
+  { tail -n 40 $(RESULTS)/build_$(1).log; echo "FAIL build_$(1) ($$(($$(date +%s) - start)) s)"; } \
+    > $(RESULTS)/build_$(1).shown; \
+  cat $(RESULTS)/build_$(1).shown; \
+fi
 endef
 
 # A unit Makefile that prints its own totals is counted by them, any other by
-# its exit status
-UNIT_NAMES := $(foreach dir,$(UNIT_DIRS),unit_$(notdir $(dir)))
+# its exit status. The result line ends with the wall time of the run.
+#
+# unit_run(result name, make arguments)
+define unit_run
+name=$(1); \
+log=$(RESULTS)/$$name.log; \
+start=$$(date +%s); \
+if $(MAKE) --no-print-directory $(2) > $$log 2>&1; then status=0; else status=1; fi; \
+seconds=$$(($$(date +%s) - start)); \
+totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
+if [ -n "$$totals" ]; then \
+  passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
+  failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
+  if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
+echo "$$passed $$failed $$name" > $(RESULTS)/$$name.result; \
+if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed, $$seconds s)"; \
+else { tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)), $$seconds s)"; } > $$log.shown; \
+  cat $$log.shown; fi
+endef
 
-unit-tests: $(UNIT_NAMES:%=$(RESULTS)/%.result)
+unit-tests: $(SPLIT_UNITS:%=unit-build-%) $(WHOLE_UNITS:%=$(RESULTS)/unit_%.result)
 
 $(RESULTS)/unit_%.result: FORCE
 	@mkdir -p $(RESULTS)
-	@name=unit_$*; \
-	log=$(RESULTS)/$$name.log; \
-	if $(MAKE) --no-print-directory -C unit/$* test > $$log 2>&1; then status=0; else status=1; fi; \
-	totals=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | sed -E 's/^[A-Za-z]+: //'); \
-	if [ -n "$$totals" ]; then \
-	  passed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/'); \
-	  failed=$$(echo "$$totals" | sed -E 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/'); \
-	  if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
-	elif [ $$status -eq 0 ]; then passed=1; failed=0; else passed=0; failed=1; fi; \
-	echo "$$passed $$failed $$name" > $@; \
-	if [ $$failed -eq 0 ]; then echo "PASS $$name ($$passed)"; \
-	else { tail -n 30 $$log; echo "FAIL $$name ($$failed of $$((passed + failed)))"; } > $$log.shown; \
-	  cat $$log.shown; fi
+	@$(call unit_run,unit_$*,-C unit/$* test)
+
+# split_unit(unit)
+define split_unit
+PARTS_$(1)        = $$(shell $(MAKE) -s --no-print-directory -C unit/$(1) parts 2> /dev/null)
+PART_RESULTS_$(1) = $$(PARTS_$(1):%=$(RESULTS)/unit_$(1)_%.result)
+
+.PHONY: unit-build-$(1) unit-parts-$(1)
+unit-build-$(1):
+	@mkdir -p $(RESULTS)
+	@start=$$$$(date +%s); \
+	log=$(RESULTS)/build_unit_$(1).log; \
+	if $(MAKE) --no-print-directory -C unit/$(1) build > $$$$log 2>&1; then \
+	  echo "build_unit_$(1): $$$$(($$$$(date +%s) - start)) s"; \
+	else \
+	  echo "0 1 build_unit_$(1)" > $(RESULTS)/build_unit_$(1).result; \
+	  { tail -n 30 $$$$log; echo "FAIL build_unit_$(1) ($$$$(($$$$(date +%s) - start)) s)"; } > $$$$log.shown; \
+	  cat $$$$log.shown; \
+	  exit 0; \
+	fi; \
+	$(MAKE) --no-print-directory unit-parts-$(1)
+
+unit-parts-$(1): $$$$(PART_RESULTS_$(1))
+	@$$(if $$(PARTS_$(1)),:,echo "0 1 unit_$(1)_parts" > $(RESULTS)/unit_$(1)_parts.result; \
+	  echo "FAIL unit_$(1)_parts (the bench lists no part)")
+
+$(RESULTS)/unit_$(1)_%.result: FORCE
+	@$$(call unit_run,unit_$(1)_$$*,-C unit/$(1) part PART=$$*)
+endef
 
 # -----------------------------------------------------------------------------
 # Top-level tests, listed by the binaries themselves
@@ -156,15 +202,19 @@ endef
 
 .SECONDEXPANSION:
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build,$(build),$(TOP_FOLDER_$(build)))))
+$(foreach unit,$(SPLIT_UNITS),$(eval $(call split_unit,$(unit))))
 
 # Every build's tests, for runs against binaries already built
 top-tests: $(TOP_BUILDS:%=top-tests-%)
 
-# A run that ends without a PASS or FAIL line fails, whatever its exit status
+# A run that ends without a PASS or FAIL line fails, whatever its exit status.
+# The bench prints the wall time of a test in its result line, so the time is
+# added here only when that line is missing.
 #
 # run_test(build, test, result name)
 define run_test
 mkdir -p $(RESULTS); \
+start=$$(date +%s); \
 if $(1)/Vcq_top +test=$(2) $(RUN_FLAGS) > $(RESULTS)/$(3).log 2>&1 \
    && grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
   echo "1 0 $(3)" > $(RESULTS)/$(3).result; \
@@ -175,7 +225,7 @@ fi; \
 if grep -qE '^(PASS|FAIL) ' $(RESULTS)/$(3).log; then \
   grep -E '^(PASS|FAIL) |^logical failures' $(RESULTS)/$(3).log | sed 's/^/$(3): /'; \
 else \
-  echo "$(3): FAIL (no result line)"; \
+  echo "$(3): FAIL (no result line, $$(($$(date +%s) - start)) s)"; \
 fi
 endef
 
