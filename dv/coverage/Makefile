@@ -30,7 +30,7 @@ RTL_FILES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
 # The top-level link needs Verilator's coverage runtime and the file writer
 TOP_RUNTIME := verilated.o verilated_threads.o verilated_cov.o cq_coverage_dump.o
 
-.PHONY: coverage tools run-uf run-engine run-d5 report clean
+.PHONY: coverage tools run-uf run-engine run-engine-parts run-d5 report clean
 
 # -----------------------------------------------------------------------------
 # Whole run
@@ -71,8 +71,14 @@ run-$(1): $(2)/sources.stamp
 	 cat $(2)/run.shown; \
 	 printf 'unit_$(1)\t%s\t%s\n' $$$$result $(2)/data/$(1).dat >> $(RUNS)
 
+$(call bench_stamp,$(1),$(2))
+endef
+
 # The bench Makefiles find sub-modules by search path and do not rebuild when
 # one of them changes, so any RTL or cover source change forces a new build
+#
+# bench_stamp(name, folder)
+define bench_stamp
 $(2)/sources.stamp: $(COVER_SOURCES) $(RTL_FILES)
 	@mkdir -p $(2)
 	@rm -f $(2)/bench/V$(1)_wrap
@@ -80,7 +86,44 @@ $(2)/sources.stamp: $(COVER_SOURCES) $(RTL_FILES)
 endef
 
 $(eval $(call unit_bench,uf,$(COV_UF)))
-$(eval $(call unit_bench,engine,$(COV_ENGINE)))
+
+# -----------------------------------------------------------------------------
+# Engine bench in parts
+# -----------------------------------------------------------------------------
+# The bench is built once, and its parts, as the regression runs them, go
+# side by side in the JOBS slots. Every part writes its own coverage file
+# and its own run line.
+ENGINE_MAKE := $(MAKE) --no-print-directory -C $(ROOT)/dv/unit/engine BUILD=$(COV_ENGINE)/bench
+ENGINE_PARTS = $(shell $(ENGINE_MAKE) -s parts 2> /dev/null)
+ENGINE_RUNS  = $(ENGINE_PARTS:%=run-engine-%)
+
+$(eval $(call bench_stamp,engine,$(COV_ENGINE)))
+
+run-engine: $(COV_ENGINE)/sources.stamp
+	@mkdir -p $(COV_ENGINE)/data $(REPORT)
+	@if ! $(ENGINE_MAKE) build VERILATOR=$(WRAPPER) > $(COV_ENGINE)/build.log 2>&1; then \
+	  { echo "coverage build engine"; tail -n 30 $(COV_ENGINE)/build.log; } > $(COV_ENGINE)/build.shown; \
+	  cat $(COV_ENGINE)/build.shown; \
+	  printf 'unit_engine\tnobuild\t-\n' >> $(RUNS); \
+	  exit 1; \
+	fi
+	@$(MAKE) --no-print-directory run-engine-parts
+
+.SECONDEXPANSION:
+run-engine-parts: $$(ENGINE_RUNS)
+	@$(if $(ENGINE_PARTS),:,echo "coverage run unit_engine: the bench lists no part"; \
+	  printf 'unit_engine\tnorun\t-\n' >> $(RUNS))
+
+run-engine-%:
+	@if CQ_COVERAGE_DIR=$(COV_ENGINE)/data CQ_COVERAGE_NAME=engine_$* \
+	    $(ENGINE_MAKE) part PART=$* > $(COV_ENGINE)/run_$*.log 2>&1; \
+	 then result=pass; else result=fail; fi; \
+	 { echo "coverage run unit_engine_$*"; \
+	   if [ $$result = fail ]; then tail -n 20 $(COV_ENGINE)/run_$*.log; fi; \
+	   grep -E '^[0-9]+ passed, [0-9]+ failed' $(COV_ENGINE)/run_$*.log | tail -n 1 | sed 's/^/  unit_engine_$*: /'; \
+	 } > $(COV_ENGINE)/run_$*.shown; \
+	 cat $(COV_ENGINE)/run_$*.shown; \
+	 printf 'unit_engine_%s\t%s\t%s\n' $* $$result $(COV_ENGINE)/data/engine_$*.dat >> $(RUNS)
 
 # -----------------------------------------------------------------------------
 # Top-level bench at MAX_DISTANCE 5

@@ -179,8 +179,11 @@ def check_runs(path):
 
 
 def bench_of(run_name):
-    """Top-level runs are named after their build, unit runs after the bench."""
-    return "top" if re.match(r"^d[0-9]+_", run_name) else run_name
+    """Top-level runs are named after their build, unit runs after the bench and part."""
+    if re.match(r"^d[0-9]+_", run_name):
+        return "top"
+    unit = re.match(r"^unit_[a-z]+", run_name)
+    return unit.group(0) if unit else run_name
 
 
 # -----------------------------------------------------------------------------
