@@ -1409,7 +1409,12 @@ int main(int argc, char** argv) {
   // of reset plus the cycles of the same window decoded again. The bench
   // random stream is put back afterwards so that the later tests see the
   // same stimulus as without this case.
-  if (wanted("engine_first_decode_d17")) {
+  //
+  // A part without this test still decodes its window, unchecked, so that
+  // its first test does not wait for the sweeps after reset and its cycle
+  // figures match those of a run of every test.
+  {
+    bool counted = wanted("engine_first_decode_d17");
     constexpr uint64_t SWEEP_CYCLES = 1230;
     Tally tally;
     Decode decode = directed("first decode", 0, 17, 17, make_geometry(17, 34, 17, cqm::TOP_OPEN_DISCARD, false));
@@ -1425,15 +1430,17 @@ int main(int argc, char** argv) {
     check(bench, decode, tally, &again);
     bench.rng = saved;
 
-    uint64_t done  = offered + first.cycles;
-    uint64_t bound = SWEEP_CYCLES + again.cycles;
-    std::printf("  first decode after reset, %zu defects: offered %llu cycles after reset, %llu cycles, done %llu "
-                "after reset against %llu (again %llu cycles)\n",
-                decode.defects.size(), static_cast<unsigned long long>(offered),
-                static_cast<unsigned long long>(first.cycles), static_cast<unsigned long long>(done),
-                static_cast<unsigned long long>(bound), static_cast<unsigned long long>(again.cycles));
-    if (first.finished && again.finished && done > bound) tally.failures++;
-    verdict("engine_first_decode_d17", tally);
+    if (counted) {
+      uint64_t done  = offered + first.cycles;
+      uint64_t bound = SWEEP_CYCLES + again.cycles;
+      std::printf("  first decode after reset, %zu defects: offered %llu cycles after reset, %llu cycles, done %llu "
+                  "after reset against %llu (again %llu cycles)\n",
+                  decode.defects.size(), static_cast<unsigned long long>(offered),
+                  static_cast<unsigned long long>(first.cycles), static_cast<unsigned long long>(done),
+                  static_cast<unsigned long long>(bound), static_cast<unsigned long long>(again.cycles));
+      if (first.finished && again.finished && done > bound) tally.failures++;
+      verdict("engine_first_decode_d17", tally);
+    }
   }
 
   std::mt19937_64 rng(21);
