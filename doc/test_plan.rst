@@ -812,7 +812,7 @@ slots, as in ``make test``. The runs are listed below.
      - every root table test
    * - ``build/cov_engine``
      - ``dv/unit/engine``
-     - every engine test
+     - every engine test, in the three parts of ``make test``
    * - ``build/cov_d5``
      - ``dv/tb`` at MAX_DISTANCE 5
      - every test of the MAX_DISTANCE 5 build
