@@ -194,3 +194,83 @@ below. Each is fixed in the specification and the design.
      - Descriptors go to the frame at dispatch, and each record leaves once
        both graphs report its round final.
      - ``make latency``, release schedule checked in the engine testbench
+
+3 Root Table Pool
+-----------------
+
+The change of ``cq_uf`` from two walkers per request-table entry to a pool
+of walkers apart from the table was reviewed against the specification and
+the architecture before its RTL was written. The faults below were shown
+with a failing case. Each is resolved in the architecture (section 3.5) and
+in the design, and the checker assertions named in the last column are
+bound into every ``cq_uf``.
+
+.. list-table:: Root table pool review
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - 19
+     - A union links root 0 under root 11, whose words share bank 0, so
+       the two writes reach the RAM in two cycles. A find whose walk has
+       ended at 0 sees the link of 0 in a cycle that does not carry the
+       root word of 11, and it keeps a stale root or moves without a word.
+     - critical
+     - Both words of a commit stay in the two write slots in the cycle
+       after the commit, also under a split, and finished sides follow the
+       slots, never the RAM port.
+     - ``slot_pair_linked``, ``child_beside_parent``;
+       ``uf_union_storm``, ``uf_pool_unions``
+   * - 20
+     - A walk ends on a commit write without waiting for its read, its
+       walker is given to another request, and the stale read returns to
+       the new owner with the same id.
+     - critical
+     - A walk ends only on the return of its own read, so a walker is free
+       with no read in flight.
+     - ``free_without_reads``; ``uf_pool_finds``
+   * - 21
+     - A walk ends on a non-member in the cycle in which an older union
+       makes that vertex join, and the side starts to follow the write
+       slots only in the next cycle, so the join is missed.
+     - critical
+     - The end of a walk is handed to its side already merged with the
+       write slots of that cycle.
+     - ``handoff_to_side``; ``uf_joins_in_flight``
+   * - 22
+     - A find just behind the head is committed in the group of the head
+       in the cycle after a union linked its root, and it reports the old
+       root.
+     - major
+     - Every member of a find group takes the writes of the previous
+       commit ahead of its side, as the head does.
+     - ``forwarding_used``; ``uf_mixed_kinds``
+   * - 23
+     - A pool sized on finds alone holds back the union phase, in which a
+       union needs two walks, and at ``MAX_DISTANCE`` 5 four unions take
+       eight walkers in one cycle.
+     - major
+     - The pool size is checked against the walks in progress in every
+       growth state and in peeling, and against the decode cycles of the
+       table with two walkers per entry.
+     - ``make profile`` (walks in progress, sides waiting), engine
+       testbench cycles at two pool sizes
+   * - 24
+     - A bound on the wait of the head for a walker checks nothing,
+       because walkers are given oldest first and free before their
+       request commits, and the height of a tree is 12 links at full size,
+       not 13.
+     - minor
+     - The checker bounds the wait of the oldest waiting side and the walk
+       of a head side instead.
+     - ``wait_bounded``, ``head_walk_bounded``
+   * - 25
+     - An assignment cursor kept as an entry index cannot tell an empty
+       window from a full one once the head reaches it.
+     - minor
+     - The cursor is an offset from the head, from 0 to the table size.
+     - ``cursor_in_table``, ``cursor_before_waiting``
