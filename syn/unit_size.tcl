@@ -12,7 +12,8 @@ foreach lib [glob $sram_libs/RM_IHPSG13_*_typ_1p20V_25C.lib] {
   yosys read_liberty -lib $lib
 }
 
-yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions -f $file_list --top $top
+yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --allow-toplevel-iface-ports \
+  -f $file_list --top $top
 yosys hierarchy -check -top $top
 
 # Generic gates with the hierarchy kept, so each unit is counted on its own
