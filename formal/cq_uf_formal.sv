@@ -217,9 +217,10 @@ module cq_uf_formal
   // Table as the walkers see it
   // ===========================================================================
 
-  // A committed word is snooped by every walker from the cycle after the
-  // commit, before it reaches the RAM, so the view lays the RAM write port
-  // and then the commit slots over the shadow.
+  // A committed word is snooped by every walker and followed by every
+  // finished side from the cycle after the commit, before it reaches the
+  // RAM, so the view lays the RAM write port and then the commit slots over
+  // the shadow.
   cq_uf_word_t [VERTICES-1:0] view;
 
   always_comb begin
@@ -311,12 +312,21 @@ module cq_uf_formal
       end
     end
 
-    for (genvar e = 0; e < UF_ENTRIES; e++) begin : g_entry
-      for (genvar side = 0; side < UF_SIDES; side++) begin : g_side
-        always_comb begin
-          if (!started) assume (u_uf.g_entry[e].g_side[side].u_walker.state == WALK_IDLE);
-        end
+    // Every walker idle and every side empty
+    for (genvar w = 0; w < UF_POOL; w++) begin : g_walker
+      always_comb begin
+        if (!started) assume (u_uf.g_walker[w].u_walker.state == WALK_IDLE);
       end
+    end
+
+    for (genvar side = 0; side < UF_SIDE_COUNT; side++) begin : g_side
+      always_comb begin
+        if (!started) assume (u_uf.side_state[side] == SIDE_NONE);
+      end
+    end
+
+    always_comb begin
+      if (!started) assume (u_uf.assign_offset == '0);
     end
 
     for (genvar b = 0; b < UF_BANKS; b++) begin : g_bank_rest

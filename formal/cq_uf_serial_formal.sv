@@ -102,9 +102,9 @@ module cq_uf_serial_formal
   // Unit
   // ===========================================================================
 
-  // The walkers and the banks are cut off by the proof script, so their
-  // outputs are free in every cycle. The request table and the commit stage
-  // are the logic under test.
+  // The walker pool, the operand sides and the banks are cut off by the
+  // proof script, so their outputs are free in every cycle. The request
+  // table and the commit stage are the logic under test.
   cq_uf_if uf_if ();
 
   assign uf_if.decode_start = decode_start;
@@ -260,8 +260,8 @@ module cq_uf_serial_formal
 
   always_comb begin
     for (int side = 0; side < UF_SIDES; side++) begin
-      side_vertex[side] = u_uf.walker_current[{u_uf.head, 1'b0}+UF_WALKER_W'(side)];
-      side_word[side]   = u_uf.walker_word[{u_uf.head, 1'b0}+UF_WALKER_W'(side)];
+      side_vertex[side] = u_uf.side_vertex[{u_uf.head, 1'b0}+UF_SIDE_W'(side)];
+      side_word[side]   = u_uf.side_word[{u_uf.head, 1'b0}+UF_SIDE_W'(side)];
       side_hit[side]    = 1'b0;
       for (int slot = 0; slot < 2; slot++) begin
         if (u_uf.writes[slot].valid && u_uf.writes[slot].addr == side_vertex[side]) begin
@@ -326,8 +326,8 @@ module cq_uf_serial_formal
 
   // The table holds what the commit stage has written to the banks. Each
   // done side at the head is assumed to hold the word of the table at its
-  // vertex, which the bounded proof of cq_uf_formal.sv and the checker
-  // assert. Path halving is modelled by a free step that moves a child to its
+  // vertex, which the root table checker asserts in simulation. Path
+  // halving is modelled by a free step that moves a child to its
   // grandparent. A word of an older generation is dropped at once, which
   // stands for the scrubber and the generation limit that keep tags from
   // aliasing.
@@ -468,7 +468,7 @@ module cq_uf_serial_formal
     for (genvar side = 0; side < UF_SIDES; side++) begin : g_side
       head_side_current :
       assume property (@(posedge clk) !rst_n || u_uf.count == '0 || !side_needed[side]
-                       || !u_uf.walker_done[{u_uf.head, 1'b0}+UF_WALKER_W'(side)]
+                       || u_uf.side_state[{u_uf.head, 1'b0}+UF_SIDE_W'(side)] != SIDE_DONE
                        || side_hit[side] || side_current[side]);
     end
 

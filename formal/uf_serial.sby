@@ -28,7 +28,8 @@ links: read_slang --no-synthesis-define -D CQ_MAX_DISTANCE=5 -f uf.f -G LINKS=1 
 cover: read_slang --no-synthesis-define -D CQ_MAX_DISTANCE=5 -f uf.f -G LINKS=1 --top cq_uf_serial_formal
 hierarchy -top cq_uf_serial_formal
 proc
-cutpoint w:u_uf.walker_request w:u_uf.walker_current w:u_uf.walker_halve_valid w:u_uf.walker_halve_addr w:u_uf.walker_halve_word w:u_uf.walker_done w:u_uf.walker_word w:u_uf.walker_start_defect
+cutpoint w:u_uf.walker_busy w:u_uf.walker_request w:u_uf.walker_current w:u_uf.walker_halve_valid w:u_uf.walker_halve_addr w:u_uf.walker_halve_word w:u_uf.walker_found w:u_uf.walker_result
+cutpoint w:u_uf.side_state w:u_uf.side_vertex w:u_uf.side_word w:u_uf.side_start_defect w:u_uf.side_at_start
 cutpoint w:u_uf.issued_valid w:u_uf.issued_word w:u_uf.issued_id w:u_uf.return_valid w:u_uf.return_id w:u_uf.return_word w:u_uf.bank_init_done w:u_uf.bank_scrub_done w:u_uf.halve_accept
 links: cutpoint w:u_uf.u_commit.head_req
 prep -top cq_uf_serial_formal
