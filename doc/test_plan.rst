@@ -419,7 +419,8 @@ The Formal Proofs document gives their assumptions, depths and runtimes.
      - Covers
    * - ``uf_serial``
      - unbounded
-     - Every port driven in every cycle, walkers and banks abstract.
+     - Every port driven in every cycle, walker pool, operand sides and
+       banks abstract.
        Requests take effect once each, in acceptance order and port order
        with the peel port last, each with one response on its own port.
        Links keep the root of the larger cluster and the lower root on
