@@ -1089,14 +1089,14 @@ and 1.16 finds per pass cycle in which it holds a request, and the lanes
 offer fewer because each of them sends the edge tokens of its vertex to the
 support table one per cycle.
 
-The walkers of the root table are counted below in every cycle of growth
-(load to the last check) and of peeling (growth done to peel done), pooled
-over the decodes of each condition of the same ``make profile`` runs
-(2,000, 500 and 500 windows), where a walk is in progress in
-``WALK_READ`` or ``WALK_WAIT`` and finished in ``WALK_DONE`` until its
+The walkers of the root table with two walkers per entry are counted below
+in every cycle of growth (load to the last check) and of peeling (growth
+done to peel done), pooled over the decodes of each condition of the same
+``make profile`` runs (2,000, 500 and 500 windows). A walk is in progress
+in ``WALK_READ`` or ``WALK_WAIT`` and finished in ``WALK_DONE`` until its
 request commits.
 
-.. list-table:: Walks in progress (make profile)
+.. list-table:: Walks in progress, two walkers per entry (make profile)
    :header-rows: 1
    :widths: 34 11 11 11 11 11 11
 
@@ -1248,17 +1248,82 @@ request commits.
      - 8
      - 1
 
-No side waits for a walker in the present table, because every side starts
-its walk at the clock edge after its request is accepted, so the sides
-accepted in a cycle stand for the sides that would wait, and no finished
-walk was ever sent on again by a commit. A pool of 64 walkers per graph
-covers every cycle measured, during growth and peeling, and cannot run
-short while growth holds at most 32 requests of two sides; a pool of 48
-covers the p99.9 of every condition (at most 40 walks in progress, 46 with
-the sides accepted in the cycle) but would have made walks wait in the
-busiest cycles (up to 54), at a cost in decode cycles that was not
-measured. Peeling never had more than 8 walks in progress, the depth of
-the find queue of ``cq_peel``, so it asks for no more than growth.
+With two walkers per entry no side waits for a walker, because every side
+starts its walk at the clock edge after its request is accepted. The sides
+accepted in a cycle therefore stand for the sides that would wait. No
+finished walk was sent on again by a commit in any decode. Growth keeps up
+to 54 walks in progress in its busiest cycles, most of them in the union
+phase, and peeling never more than 8, the depth of the find queue of
+``cq_peel``. A pool of 64 walkers would cover every cycle measured, and 48
+would cover the p99.9 of every condition.
+
+The present pool has 24 walkers, so the sides of the busiest union phases
+wait for one. The same ``make profile`` runs on the pool are compared below
+with the table of two walkers per entry.
+
+.. list-table:: Walker pool of 24 against two walkers per entry (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % before
+     - 0.1 % pool
+     - 0.3 % before
+     - 0.3 % pool
+     - random before
+     - random pool
+   * - decode cycles, mean
+     - 272.5
+     - 272.5
+     - 659.7
+     - 659.7
+     - 1,775.9
+     - 1,776.0
+   * - decode cycles, p99.9
+     - 493
+     - 493
+     - 1,062
+     - 1,062
+     - 4,103
+     - 4,104
+   * - walks in progress in growth, mean
+     - 2.65
+     - 2.62
+     - 3.74
+     - 3.60
+     - 6.13
+     - 6.07
+   * - walks in progress in growth, maximum
+     - 46
+     - 24
+     - 49
+     - 24
+     - 54
+     - 24
+   * - sides waiting in growth, mean
+     - 0
+     - 0.12
+     - 0
+     - 0.70
+     - 0
+     - 0.34
+   * - sides waiting in growth, p99.9
+     - 0
+     - 16
+     - 0
+     - 28
+     - 0
+     - 26
+   * - sides waiting in growth, maximum
+     - 0
+     - 25
+     - 0
+     - 31
+     - 0
+     - 31
+
+The decode cycles change by at most 0.1 cycle in the mean and one cycle at
+the 99.9th percentile. No side waited during peeling.
 
 The cycles that each planned change could save are estimated below from
 the same decodes, per decode, as a bound. A collapsed pass removes every
