@@ -1544,9 +1544,10 @@ int main(int argc, char** argv) {
   // random stream is put back afterwards so that the later tests see the
   // same stimulus as without this case.
   //
-  // A part without this test still decodes its window, unchecked, so that
-  // its first test does not wait for the sweeps after reset and its cycle
-  // figures match those of a run of every test.
+  // A part without this test still decodes its window, so that its first
+  // test does not wait for the sweeps after reset and its cycle figures
+  // match those of a run of every test. Only a decode that differs from the
+  // model is reported there, without the cycle bound.
   {
     bool counted = wanted("engine_first_decode_d17");
     constexpr uint64_t SWEEP_CYCLES = 1230;
@@ -1573,6 +1574,8 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(first.cycles), static_cast<unsigned long long>(done),
                   static_cast<unsigned long long>(bound), static_cast<unsigned long long>(again.cycles));
       if (first.finished && again.finished && done > bound) tally.failures++;
+      verdict("engine_first_decode_d17", tally);
+    } else if (tally.failures > 0) {
       verdict("engine_first_decode_d17", tally);
     }
   }
