@@ -336,6 +336,14 @@ The root table tests are listed below.
      - The same in the phases of ``cq_grow`` (defects, unions and boundary
        requests, finds, then finds on the lanes and the peel port), with
        the requests per cycle and the mean latency of each phase.
+   * - ``uf_walk_at_acceptance``
+     - Eight decodes on two trees of height 8. A find on the deepest vertex
+       of one tree is offered on lane 0 beside finds on non-members, and a
+       find on the deepest vertex of the other tree follows on lane 1 in the
+       next cycle. That find must start its walk when it is accepted, so
+       the largest latency may not exceed ``6 + 4*L`` cycles plus one
+       cycle per read (``L + 1``) and one for its commit group, where
+       ``L`` is the deeper of the two paths in the reference.
 
 Every test runs against the sequential reference of the bench, which
 applies the requests of one cycle in port order.

@@ -1629,6 +1629,39 @@ int main(int argc, char** argv) {
     return bench.burst(after, table, 0.0);
   });
 
+  // Walk at acceptance
+  //
+  // A deep find on lane 0 with finds on non-members beside it, then a deep
+  // find on another tree on lane 1 in the next cycle. The second find has a
+  // free walker and nothing older waiting, so it walks from its acceptance
+  // and answers within the idle-table latency of the deeper walk. It may
+  // lose one cycle per read to the older walk on a shared bank, and it
+  // commits one group after the first find.
+  scenario("uf_walk_at_acceptance", 8, [&](int) {
+    bench.start_decode(table);
+    Forest forest = plant(bench.rng, 2, 8);
+    if (!grow(bench, table, forest)) return false;
+    std::vector<Vertex> first  = deepest_first(bench.rng, table, forest.trees[0]);
+    std::vector<Vertex> second = deepest_first(bench.rng, table, forest.trees[1]);
+
+    Bench::Ports ports;
+    for (int p = 0; p < PORTS; p++) {
+      const Vertex& early = p == 0 ? first[0] : forest.spare[p];
+      const Vertex& late  = p == 1 ? second[0] : forest.spare[PORTS + p];
+      ports[p] = {Request{UF_FIND, early, early, 0}, Request{UF_FIND, late, late, 0}};
+    }
+    bench.figures = Bench::Figures();
+    if (!bench.burst(ports, table, 0.0)) return false;
+
+    uint64_t links = static_cast<uint64_t>(bench.figures.deepest);
+    uint64_t bound = 6 + 4 * links + (links + 1) + 1;
+    if (bench.figures.latency <= bound) return true;
+    std::printf("  uf_walk_at_acceptance: latency %llu cycles at %llu links, bound %llu\n",
+                static_cast<unsigned long long>(bench.figures.latency), static_cast<unsigned long long>(links),
+                static_cast<unsigned long long>(bound));
+    return false;
+  });
+
   int passed = 0, failed = 0;
   for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
   std::printf("%d passed, %d failed\n", passed, failed);
