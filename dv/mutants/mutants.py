@@ -76,6 +76,10 @@ PROOF_UNITS = {
 # whose condition is x takes its else branch, as a zero does. The proof holds
 # for that reading, not for a synthesis tool free to pick any value.
 #
+# The sides, the assignment and the schedule of the walker pool are black
+# boxes for m46 as well. Read in full, they split the unit into some 11,000
+# partitions, and the proof did not finish within its time limit.
+#
 # m60 writes one entry past an unpacked array, which the language ignores.
 # Verilator folds that write onto entry 0 and the engine bench then fails,
 # so the row is proved equivalent instead of counted as killed. The RAM
@@ -85,7 +89,8 @@ PROOFS = {
     "m16": ("status", [], ["read_value", "mapped"], False),
     "m41": ("uf", ["cq_uf_walker", "cq_uf_commit", "cq_sram_2p"], [], False),
     "m60": ("peel_marks", [], [], False),
-    "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_commit"], [], True),
+    "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
+                   "cq_uf_commit"], [], True),
 }
 
 PROOF_TIME_LIMIT = 1200
