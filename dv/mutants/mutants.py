@@ -77,8 +77,9 @@ PROOF_UNITS = {
 # for that reading, not for a synthesis tool free to pick any value.
 #
 # The sides, the assignment and the schedule of the walker pool are black
-# boxes for m46 as well. Read in full, they split the unit into some 11,000
-# partitions, and the proof did not finish within its time limit.
+# boxes for m41 and m46 as well. Read in full, they split the unit into
+# some 11,000 partitions, and the proof of m46 did not finish within its
+# time limit.
 #
 # m60 writes one entry past an unpacked array, which the language ignores.
 # Verilator folds that write onto entry 0 and the engine bench then fails,
@@ -87,7 +88,8 @@ PROOF_UNITS = {
 # width.
 PROOFS = {
     "m16": ("status", [], ["read_value", "mapped"], False),
-    "m41": ("uf", ["cq_uf_walker", "cq_uf_commit", "cq_sram_2p"], [], False),
+    "m41": ("uf", ["cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule", "cq_uf_commit",
+                   "cq_sram_2p"], [], False),
     "m60": ("peel_marks", [], [], False),
     "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
                    "cq_uf_commit"], [], True),
