@@ -336,6 +336,41 @@ The root table tests are listed below.
      - The same in the phases of ``cq_grow`` (defects, unions and boundary
        requests, finds, then finds on the lanes and the peel port), with
        the requests per cycle and the mean latency of each phase.
+   * - ``uf_pool_finds``
+     - Eight trees of 512 vertices built by unions, then finds on all five
+       ports in every cycle, deepest vertices first, with non-members
+       mixed in, so that many long walks are in progress at once and
+       requests wait for walkers. Every vertex is read back afterwards.
+   * - ``uf_pool_unions``
+     - Sixteen trees of 256. The lanes send unions of two deep vertices,
+       across trees and within one, with boundary requests and finds, and
+       the peel port sends deep finds. Read back afterwards.
+   * - ``uf_union_storm``
+     - One cluster of 512. All four lanes send unions of it with a
+       singleton, a new vertex or an existing member, and boundary
+       requests, while the peel port finds its members.
+   * - ``uf_joins_in_flight``
+     - Groups of five requests around a new vertex ``j``: unions naming
+       ``j`` in one cycle, finds of ``j`` just before and after its join,
+       ``j`` as operand ``a`` right after it joined, and a union of two
+       vertices that have just joined.
+   * - ``uf_operand_a_non_member``
+     - Unions and boundary requests whose operand ``a`` is no member,
+       beside normal requests. They must answer ``member`` low and change
+       nothing.
+   * - ``uf_mixed_kinds``
+     - Defect, find, union and boundary requests on different lanes in one
+       cycle, rotated over four decodes, with 30 % random valid gaps and
+       requests held while not ready.
+   * - ``uf_decode_bursts``
+     - Six decodes back to back, ``decode_start`` in the cycle after the
+       last response and every port offering in the next cycle, finds on
+       the vertices of the previous decode included.
+   * - ``uf_reset_burst``
+     - A reset in the middle of a burst of deep unions, ``decode_start`` in
+       the first cycle of ``init_done`` and every port offering in the
+       cycle after it. The vertices of the cut decode must read as
+       non-members.
    * - ``uf_walk_at_acceptance``
      - Eight decodes on two trees of height 8. A find on the deepest vertex
        of one tree is offered on lane 0 beside finds on non-members, and a
@@ -344,6 +379,12 @@ The root table tests are listed below.
        the largest latency may not exceed ``6 + 4*L`` cycles plus one
        cycle per read (``L + 1``) and one for its commit group, where
        ``L`` is the deeper of the two paths in the reference.
+
+Every root table test checks each response against the model, the order
+and count of the responses of each port, that ready does not depend on
+valid, and that a response arrives within ``65 * (6 + 4*L)`` cycles of its
+acceptance, where ``L`` is the deepest path the test has built. Each test
+prints its largest latency.
 
 Every test runs against the sequential reference of the bench, which
 applies the requests of one cycle in port order.
