@@ -306,8 +306,8 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
             # A waived row is an equivalent mutant with its reason in the note.
-            # A known row survived when it was drawn and is a listed known
-            # issue until a test kills it.
+            # A known row survived when it was drawn, or after a change of
+            # the design, and is a listed known issue until a test kills it.
             if outcome == "SURVIVED" and row["enabled"] == "waived":
                 outcome = "WAIVED"
             if outcome == "SURVIVED" and row["enabled"] == "known":
