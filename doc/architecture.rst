@@ -249,7 +249,7 @@ reached its root, because a group of finds writes nothing. ``cq_grow`` keeps
 the kinds apart (defects while loading, finds in a pass, unions and boundary
 requests in the union phase, finds only on the peel port), so finds run up
 to five per cycle and unions one per cycle. A mix of kinds gives the same
-responses at a lower rate. On an idle table a find answers 6 cycles after it
+responses at a lower rate. On an idle table a find answers 7 cycles after it
 is accepted when it names a root, and 4 cycles more for every link it
 follows. A request that has to wait for a walker answers later by its wait.
 
@@ -327,9 +327,10 @@ behind the head. In every cycle the ``UF_PORTS`` entries from the cursor,
 the requests accepted in that cycle included, are offered the free walkers
 in table order, side ``a`` before side ``b``, and the free walkers are
 taken lowest index first. The first side that gets no walker stops every
-younger one. A request accepted while nothing older waits and a walker is
-free starts its walk in its acceptance cycle, which keeps the latencies
-given above.
+younger one. A request is offered walkers from the cycle after its
+acceptance, so the port ready and the count of accepted requests stay out of
+the assignment logic. A request accepted while nothing older waits and a
+walker is free starts its walk in the next cycle.
 
 A walker reads the word of its cursor, halves the path, and takes a commit
 write to its cursor in place of a read still in flight. Its walk ends on the

@@ -375,10 +375,10 @@ The root table tests are listed below.
      - Eight decodes on two trees of height 8. A find on the deepest vertex
        of one tree is offered on lane 0 beside finds on non-members, and a
        find on the deepest vertex of the other tree follows on lane 1 in the
-       next cycle. That find must start its walk when it is accepted, so
-       the largest latency may not exceed ``6 + 4*L`` cycles plus one
-       cycle per read (``L + 1``) and one for its commit group, where
-       ``L`` is the deeper of the two paths in the reference.
+       next cycle. That find must start its walk in the cycle after its
+       acceptance, so the largest latency may not exceed ``6 + 4*L``
+       cycles plus one cycle per read (``L + 1``) and one for its commit
+       group, where ``L`` is the deeper of the two paths in the reference.
 
 Every root table test checks each response against the model, the order
 and count of the responses of each port, that ready does not depend on

@@ -103,17 +103,13 @@ module cq_uf
   assign port_fire = port_valid & port_ready;
 
   // Requests of one cycle take consecutive entries in port order
-  cq_uf_req_t [UF_PORTS-1:0] accepted_req;
-
   always_comb begin
     logic [UF_COUNT_W-1:0] below;
 
-    below        = '0;
-    accepted_req = '0;
+    below = '0;
     for (int port = 0; port < UF_PORTS; port++) begin
       port_slot[port] = tail + UF_ENTRY_W'(below);
-      if (port_fire[port]) accepted_req[below] = port_req[port];
-      below = below + UF_COUNT_W'(port_fire[port]);
+      below           = below + UF_COUNT_W'(port_fire[port]);
     end
     accept_count = below;
   end
@@ -313,9 +309,7 @@ module cq_uf
       .rst_n              (rst_n),
       .head               (head),
       .count              (count),
-      .accept_count       (accept_count),
       .commit_count       (commit_count),
-      .accepted_req       (accepted_req),
       .entry_req          (entry_req),
       .side_state         (side_state),
       .walker_busy        (walker_busy),

@@ -10,9 +10,7 @@ module cq_uf_assign
     input  logic                                           rst_n,
     input  logic        [   UF_ENTRY_W-1:0]                head,
     input  logic        [     UF_ENTRY_W:0]                count,
-    input  logic        [   UF_COUNT_W-1:0]                accept_count,
     input  logic        [   UF_COUNT_W-1:0]                commit_count,
-    input  cq_uf_req_t  [     UF_PORTS-1:0]                accepted_req,
     input  cq_uf_req_t  [   UF_ENTRIES-1:0]                entry_req,
     input  cq_uf_side_e [UF_SIDE_COUNT-1:0]                side_state,
     input  logic        [      UF_POOL-1:0]                walker_busy,
@@ -31,11 +29,11 @@ module cq_uf_assign
   // ===========================================================================
 
   // The cursor is the first entry, counted from the head, that may still
-  // wait for a walker. The window of UF_PORTS entries from it includes the
-  // requests accepted in this cycle, so a request that finds a free walker
-  // and nothing older waiting starts its walk at acceptance. Free walkers go
-  // to the waiting sides in table order, lowest walker first, and a side that
-  // gets none stops every younger one.
+  // wait for a walker. Free walkers go to the waiting sides of the UF_PORTS
+  // entries from it in table order, lowest walker first, and a side that gets
+  // none stops every younger one. A request is offered walkers from the cycle
+  // after its acceptance, which keeps the port ready and the accepted count
+  // out of this cycle's assignment.
   logic [   UF_ENTRY_W:0]                assign_advance;
   logic [WindowSides-1:0]                window_need;
   logic [WindowSides-1:0]                window_given;
@@ -50,33 +48,21 @@ module cq_uf_assign
 
   always_comb begin
     for (int position = 0; position < UF_PORTS; position++) begin
-      logic      [UF_ENTRY_W+1:0] offset;
-      logic      [UF_ENTRY_W-1:0] entry;
-      logic                       in_table;
-      logic                       fresh;
-      logic      [UF_COUNT_W-1:0] rank;
-      cq_uf_op_e                  op;
-      logic      [  VERTEX_W-1:0] vertex_a;
-      logic      [  VERTEX_W-1:0] vertex_b;
+      logic [UF_ENTRY_W+1:0] offset;
+      logic [UF_ENTRY_W-1:0] entry;
+      logic                  in_table;
 
-      offset = (UF_ENTRY_W + 2)'(assign_offset) + (UF_ENTRY_W + 2)'(position);
-      entry = head + UF_ENTRY_W'(offset);
+      offset   = (UF_ENTRY_W + 2)'(assign_offset) + (UF_ENTRY_W + 2)'(position);
+      entry    = head + UF_ENTRY_W'(offset);
       in_table = offset < (UF_ENTRY_W + 2)'(count);
-      fresh = !in_table && (offset < (UF_ENTRY_W + 2)'(count) + (UF_ENTRY_W + 2)'(accept_count));
-      rank = fresh ? UF_COUNT_W'(offset - (UF_ENTRY_W + 2)'(count)) : '0;
-      op = in_table ? entry_req[entry].op : accepted_req[rank].op;
-      vertex_a = in_table ? entry_req[entry].a.addr : accepted_req[rank].a.addr;
-      vertex_b = in_table ? entry_req[entry].b.addr : accepted_req[rank].b.addr;
 
-      window_need[2*position]   = in_table ? (side_state[{entry, 1'b0}] == SIDE_WAIT)
-                                           : (fresh && op != UF_DEFECT);
-      window_need[2*position+1] = in_table ? (side_state[{entry, 1'b1}] == SIDE_WAIT)
-                                           : (fresh && op == UF_UNION);
-      window_vertex[2*position] = vertex_a;
-      window_vertex[2*position+1] = vertex_b;
-      window_side[2*position] = {entry, 1'b0};
-      window_side[2*position+1] = {entry, 1'b1};
-      window_valid[position] = in_table || fresh;
+      window_need[2*position]     = in_table && (side_state[{entry, 1'b0}] == SIDE_WAIT);
+      window_need[2*position+1]   = in_table && (side_state[{entry, 1'b1}] == SIDE_WAIT);
+      window_vertex[2*position]   = entry_req[entry].a.addr;
+      window_vertex[2*position+1] = entry_req[entry].b.addr;
+      window_side[2*position]     = {entry, 1'b0};
+      window_side[2*position+1]   = {entry, 1'b1};
+      window_valid[position]      = in_table;
     end
   end
 

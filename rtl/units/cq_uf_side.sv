@@ -28,8 +28,7 @@ module cq_uf_side
     if (!rst_n) begin
       state <= SIDE_NONE;
     end else if (load) begin
-      if (!needed) state <= SIDE_NONE;
-      else state <= given ? SIDE_WALK : SIDE_WAIT;
+      state <= needed ? SIDE_WAIT : SIDE_NONE;
     end else if (retire) begin
       state <= SIDE_NONE;
     end else begin

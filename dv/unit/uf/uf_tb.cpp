@@ -1633,10 +1633,10 @@ int main(int argc, char** argv) {
   //
   // A deep find on lane 0 with finds on non-members beside it, then a deep
   // find on another tree on lane 1 in the next cycle. The second find has a
-  // free walker and nothing older waiting, so it walks from its acceptance
-  // and answers within the idle-table latency of the deeper walk. It may
-  // lose one cycle per read to the older walk on a shared bank, and it
-  // commits one group after the first find.
+  // free walker and nothing older waiting, so it walks from the cycle after
+  // its acceptance and answers within the idle-table latency of the deeper
+  // walk. It may lose one cycle per read to the older walk on a shared bank,
+  // and it commits one group after the first find.
   scenario("uf_walk_at_acceptance", 8, [&](int) {
     bench.start_decode(table);
     Forest forest = plant(bench.rng, 2, 8);
