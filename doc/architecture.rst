@@ -247,11 +247,12 @@ only writer of roots and new members. A find at the head commits together
 with the finds behind it, up to one per port, as long as each of them has
 reached its root, because a group of finds writes nothing. ``cq_grow`` keeps
 the kinds apart (defects while loading, finds in a pass, unions and boundary
-requests in the union phase, finds only on the peel port), so finds run up
-to five per cycle and unions one per cycle. A mix of kinds gives the same
+requests in the union phase, finds only on the peel port), so up to five
+finds are accepted in one cycle and unions commit one per cycle. A mix of kinds gives the same
 responses at a lower rate. On an idle table a find answers 7 cycles after it
 is accepted when it names a root, and 4 cycles more for every link it
-follows. A request that has to wait for a walker answers later by its wait.
+follows. A request that has to wait for a walker answers later by the
+cycles it waits after its first offer.
 
 The conflicts between requests in flight are resolved as listed below.
 
@@ -292,7 +293,9 @@ The conflicts between requests in flight are resolved as listed below.
      - One per cycle goes to a two-entry buffer of the bank, and the rest
        are dropped, as halving only shortens paths.
 
-The table has eight banks of ``VERTEX_MAX/8`` words. Vertex ``a`` sits at
+The table has eight banks of ``VERTEX_MAX/8`` words, where
+``VERTEX_MAX = 2*MAX_DISTANCE*STAB_MAX`` is the number of vertices of a
+window of the largest size. Vertex ``a`` sits at
 word ``a >> 3`` of bank ``(a + S*(a >> 3)) mod 8``, where ``S`` is the
 smallest odd constant, chosen at elaboration, for which the two ends of
 every spatial and time edge fall in different banks (5 at
@@ -323,14 +326,41 @@ union only.
 An assignment cursor marks the first entry that may still have a waiting
 side. It is kept as an offset from the head, from 0 to ``UF_ENTRIES``, so
 that an empty and a fully assigned table differ and the cursor never falls
-behind the head. In every cycle the ``UF_PORTS`` entries from the cursor,
-the requests accepted in that cycle included, are offered the free walkers
-in table order, side ``a`` before side ``b``, and the free walkers are
-taken lowest index first. The first side that gets no walker stops every
-younger one. A request is offered walkers from the cycle after its
-acceptance, so the port ready and the count of accepted requests stay out of
-the assignment logic. A request accepted while nothing older waits and a
-walker is free starts its walk in the next cycle.
+behind the head. In every cycle the ``UF_PORTS`` (``GROW_LANES + 1``)
+entries from the cursor that were in the table at the start of the cycle
+are offered the free walkers in table order, side ``a`` before side ``b``,
+and the free walkers are taken lowest index first. The first side that gets
+no walker stops every younger one. A walked side is loaded in ``SIDE_WAIT``,
+so a request is first offered walkers in the cycle after its acceptance,
+which keeps the port ready and the count of accepted requests out of the
+assignment logic. The walk of a side starts in the cycle in which it takes a
+walker. The cursor then advances over the offered entries whose sides all
+have a walker, never past the entries of the table at the start of the
+cycle, and drops by the number of entries that commit in the cycle.
+
+The timing of a lone find on a root of an idle table, accepted in cycle
+``A``, is listed below. Every link adds 4 cycles between the first read and
+the end of the walk.
+
+.. list-table:: Lone find on an idle table
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Step
+   * - ``A``
+     - The request is accepted, written to its entry and side ``a`` is
+       loaded in ``SIDE_WAIT``.
+   * - ``A+1``
+     - Side ``a`` takes the lowest free walker, which requests its first
+       read.
+   * - ``A+5``
+     - The word returns, it is a live root, and the end is handed to the
+       side.
+   * - ``A+6``
+     - The side is ``SIDE_DONE`` and the find commits at the head.
+   * - ``A+7``
+     - The response is valid on the port.
 
 A walker reads the word of its cursor, halves the path, and takes a commit
 write to its cursor in place of a read still in flight. Its walk ends on the
@@ -393,15 +423,18 @@ The sizes and bounds of the pool are listed below.
 
 The bounds follow from the height of the trees. Union by size at least
 doubles the cluster below the cursor with every link, so a walk follows at
-most ``H = floor(log2 VERTEX_MAX)`` links (12 at ``MAX_DISTANCE`` 17, 6 at
+most ``UF_HEIGHT = floor(log2 VERTEX_MAX)`` links (12 at ``MAX_DISTANCE`` 17, 6 at
 5). The oldest walk is never held by a bank or a hand-off port, so it
 returns its first word 4 cycles after its start and takes 4 cycles per
 link. The oldest waiting side therefore gets a walker within
-``UF_WAIT_BOUND = 4*(H+1) + 1`` cycles, one cycle after the oldest walk
-ends. Side ``b`` of the head can wait one cycle per read behind side ``a``,
-so a walk at the head ends within ``UF_WALK_BOUND = 5*(H+1)`` cycles of its
-start, or of the cycle its request reached the head when that is later. The
-checker asserts both bounds.
+``UF_WAIT_BOUND = 4*(UF_HEIGHT+1) + 1`` cycles of becoming the oldest
+waiting side, one cycle after the oldest walk ends. The count starts in a
+cycle in which the side is in ``SIDE_WAIT``, so the cycle of acceptance is
+not part of it. Side ``b`` of the head can wait one cycle per read behind
+side ``a``, so a walk at the head ends within
+``UF_WALK_BOUND = 5*(UF_HEIGHT+1)`` cycles of its start, or of the cycle its
+request reached the head when that is later. The checker asserts both
+bounds.
 
 3.6 Support table lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1250,7 +1283,7 @@ request commits.
      - 1
 
 With two walkers per entry no side waits for a walker, because every side
-starts its walk at the clock edge after its request is accepted. The sides
+takes its walker in its acceptance cycle. The sides
 accepted in a cycle therefore stand for the sides that would wait. No
 finished walk was sent on again by a commit in any decode. Growth keeps up
 to 54 walks in progress in its busiest cycles, most of them in the union
