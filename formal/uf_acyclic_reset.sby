@@ -10,7 +10,7 @@ cover
 bmc: mode bmc
 bmc: depth 29
 cover: mode cover
-cover: depth 27
+cover: depth 28
 vcd_sim on
 timeout 600
 
