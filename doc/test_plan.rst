@@ -301,8 +301,10 @@ The root table tests are listed below.
        defects on a random half of the same vertices, and its finds on all
        of them must see nothing of the cut decode.
    * - ``uf_find_latency``
-     - A lone find on a root and on a vertex one link below it, with the
-       latency of each printed.
+     - A lone find on an idle table, on a root, on a vertex one link below
+       it, and on the deepest vertex of a binomial tree of 2, 3 and 4 links.
+       Each must answer exactly ``7 + 4*L`` cycles after its acceptance,
+       where ``L`` is the number of links.
    * - ``uf_same_bank``
      - Groups of four finds, unions or boundary requests whose ``a`` lies
        in one bank, offered on the four lanes in one cycle.
@@ -376,9 +378,27 @@ The root table tests are listed below.
        of one tree is offered on lane 0 beside finds on non-members, and a
        find on the deepest vertex of the other tree follows on lane 1 in the
        next cycle. That find must start its walk in the cycle after its
-       acceptance, so the largest latency may not exceed ``6 + 4*L``
-       cycles plus one cycle per read (``L + 1``) and one for its commit
-       group, where ``L`` is the deeper of the two paths in the reference.
+       acceptance, so the largest latency may not exceed ``7 + 4*L``
+       cycles plus one cycle per read (``L + 1``) lost to the older walk on
+       a shared bank, where ``L`` is the deeper of the two paths in the
+       reference. The commit group of the first find adds nothing, as that
+       find was accepted a cycle earlier.
+   * - ``uf_cursor_at_tail``
+     - Two decodes of 440 cases. A lead of 1 to 5 root finds, 1 to 5
+       defects or one union of two roots is accepted in one cycle, and 1 to
+       5 root finds on different banks follow 2 to 9 cycles later, when
+       every side in the table has a walker. The gaps place the later finds
+       beside the walks of the lead, beside its commit at the head and on
+       an empty table. Each of the later finds must answer in exactly 7
+       cycles. The fifth of five is the exception, because its entry shares
+       the hand-off port of the first, and must answer in exactly 8.
+   * - ``uf_find_beside_commit``
+     - 24 decodes, each from a seed of its own, of 48 unions of the roots of
+       two binomial trees of 1 to 8 members that lie wholly in one bank. A
+       find on either root or on a member below one is accepted 1 to 12
+       cycles after each union, so that its first read falls in the cycles
+       in which the bank writes the two words of the union. The find must
+       report the cluster after the union.
 
 Every root table test checks each response against the model, the order
 and count of the responses of each port, that ready does not depend on

@@ -106,6 +106,7 @@ struct Response {
   int       delta  = 0;
   uint64_t  taken  = 0;
   uint64_t  bound  = 0;
+  size_t    slot   = 0;
 };
 
 class RootTable {
@@ -418,6 +419,117 @@ class Bench {
     idle_inputs();
 
     // no response may follow the last one
+    for (int n = 0; n < tail; n++) {
+      settle();
+      if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
+      tick();
+    }
+    return true;
+  }
+
+  // A request offered in a fixed cycle of a schedule
+  struct Slot {
+    uint64_t at   = 0;
+    int      port = 0;
+    Request  req;
+  };
+
+  // Every slot is offered in its own cycle, counted from the first cycle in
+  // which the table is ready, and the latency of each slot is returned. A
+  // slot that is not taken in its cycle is an error and stays offered.
+  bool timed(const std::vector<Slot>& slots, RootTable& table, std::vector<uint64_t>& latency, int tail = 16) {
+    std::array<std::deque<size_t>, PORTS>   queue;
+    std::array<std::deque<Response>, PORTS> wait;
+    std::vector<size_t> order(slots.size());
+    for (size_t n = 0; n < slots.size(); n++) order[n] = n;
+    std::stable_sort(order.begin(), order.end(), [&slots](size_t x, size_t y) { return slots[x].at < slots[y].at; });
+    for (size_t n : order) queue[slots[n].port].push_back(n);
+    latency.assign(slots.size(), 0);
+
+    idle_inputs();
+    for (int n = 0;; n++) {
+      settle();
+      if (ready_bits() == (1 << PORTS) - 1) break;
+      if (n == 5000) {
+        report("table not ready for a timed schedule");
+        return false;
+      }
+      tick();
+    }
+
+    uint64_t start = cycle, quiet = 0;
+    size_t   answered = 0;
+    while (answered < slots.size()) {
+      uint64_t now = cycle - start;
+      std::array<bool, PORTS> offer{};
+      for (int p = 0; p < PORTS; p++) offer[p] = !queue[p].empty() && slots[queue[p].front()].at <= now;
+
+      // ready with every valid low, then with the offers
+      idle_inputs();
+      settle();
+      int ready_alone = ready_bits();
+      uint64_t valid = 0;
+      for (int l = 0; l < LANES; l++) {
+        if (!offer[l]) continue;
+        valid |= uint64_t{1} << l;
+        put_lane(l, slots[queue[l].front()].req);
+      }
+      dut_->lane_valid = static_cast<uint8_t>(valid);
+      dut_->peel_valid = offer[LANES];
+      if (offer[LANES]) put_peel(slots[queue[LANES].front()].req);
+      settle();
+      int ready = ready_bits();
+      if (ready != ready_alone)
+        report("ready " + std::to_string(ready_alone) + " with valid low, " + std::to_string(ready) + " with offers");
+      if (ready != 0 && ready != (1 << PORTS) - 1) report("ports disagree on ready: " + std::to_string(ready));
+
+      bool progress = false;
+      for (int p = 0; p < PORTS; p++) {
+        bool valid_rsp = p < LANES ? get_field(dut_->lane_rsp_valid, p, 1) != 0 : dut_->peel_rsp_valid != 0;
+        if (!valid_rsp) continue;
+        std::string name = p < LANES ? "lane " + std::to_string(p) : "peel";
+        progress = true;
+        if (wait[p].empty()) {
+          report(name + " response without request");
+          continue;
+        }
+        const Response& rsp = wait[p].front();
+        compare(name, rsp, p < LANES ? lane_seen(p) : peel_seen());
+        check_latency(name, rsp);
+        latency[rsp.slot] = cycle - rsp.taken;
+        answered++;
+        wait[p].pop_front();
+      }
+
+      for (int p = 0; p < PORTS; p++) {
+        if (!offer[p]) continue;
+        size_t n = queue[p].front();
+        if (!((ready >> p) & 1)) {
+          if (slots[n].at == now) report("port " + std::to_string(p) + " not ready in its scheduled cycle");
+          continue;
+        }
+        Request req = slots[n].req;
+        if (p == LANES) req = Request{UF_FIND, req.a, req.a, 0};
+        Response rsp = accept(table, req);
+        rsp.slot = n;
+        wait[p].push_back(rsp);
+        queue[p].pop_front();
+        progress = true;
+      }
+      size_t flight = 0;
+      for (const auto& list : wait) flight += list.size();
+      figures.flight = std::max(figures.flight, flight);
+      tick();
+
+      quiet = progress ? 0 : quiet + 1;
+      if (quiet > 5000) {
+        report("no progress for 5000 cycles");
+        idle_inputs();
+        return false;
+      }
+    }
+    idle_inputs();
+
     for (int n = 0; n < tail; n++) {
       settle();
       if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
@@ -1449,7 +1561,11 @@ int main(int argc, char** argv) {
     finish("uf_reset_mid_decode", alive && bench.errors == errors_before && cut > 0);
   }
 
-  // Latency of a lone find on a root and on a vertex one link below it
+  // Lone finds on an idle table
+  //
+  // A root answers in 7 cycles and every link adds 4. The trees of two to
+  // four links are binomial, so their build names roots only and halves no
+  // path before the find walks it.
   if (wanted("uf_find_latency")) {
     int errors_before = bench.errors;
     uint64_t requests = 0, busy = 0;
@@ -1461,10 +1577,39 @@ int main(int argc, char** argv) {
                    {Request{UF_FIND, root, root, 0}},
                    {Request{UF_FIND, child, child, 0}}};
     bool alive = bench.run_decode(plan, table, requests, busy, &phases);
-    std::printf("  uf_find_latency: root %llu cycles, one link %llu cycles\n",
-                static_cast<unsigned long long>(phases[2].latency),
-                static_cast<unsigned long long>(phases[3].latency));
-    finish("uf_find_latency", alive && bench.errors == errors_before);
+    std::vector<uint64_t> seen = {phases[2].latency, phases[3].latency};
+
+    for (int links = 2; links <= 4 && alive; links++) {
+      std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+      std::vector<Vertex> tree(live.begin(), live.begin() + (1 << links));
+      std::vector<Request> defects;
+      for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0});
+      std::vector<Request> unions = binomial_unions({tree}, links);
+
+      RootTable scratch;
+      for (const Request& req : defects) scratch.apply(req.op, req.a, req.b, 0);
+      for (const Request& req : unions) scratch.apply(req.op, req.a, req.b, 0);
+      Vertex deep = tree[0];
+      for (const Vertex& v : tree)
+        if (scratch.depth(v.addr) > scratch.depth(deep.addr)) deep = v;
+
+      std::vector<Bench::Rate> rates(4);
+      Bench::Plan chain;
+      chain.phases = {defects, unions, {Request{UF_FIND, deep, deep, 0}}};
+      alive = bench.run_decode(chain, table, requests, busy, &rates);
+      seen.push_back(scratch.depth(deep.addr) == links ? rates[2].latency : 0);
+    }
+
+    bool exact = alive;
+    std::string text;
+    for (size_t links = 0; links < seen.size(); links++) {
+      uint64_t want = 7 + 4 * links;
+      exact = exact && seen[links] == want;
+      text += " " + std::to_string(links) + " links " + std::to_string(seen[links]) + "/" + std::to_string(want);
+    }
+    std::printf("  uf_find_latency: cycles seen/documented%s\n", text.c_str());
+    finish("uf_find_latency", exact && bench.errors == errors_before);
   }
   directed("uf_same_bank", SAME_BANK, 20, 17);
   directed("uf_finds_one_root", ONE_ROOT, 20, 9);
@@ -1633,10 +1778,11 @@ int main(int argc, char** argv) {
   //
   // A deep find on lane 0 with finds on non-members beside it, then a deep
   // find on another tree on lane 1 in the next cycle. The second find has a
-  // free walker and nothing older waiting, so it walks from the cycle after
+  // free walker and nothing older waiting, so it starts in the cycle after
   // its acceptance and answers within the idle-table latency of the deeper
-  // walk. It may lose one cycle per read to the older walk on a shared bank,
-  // and it commits one group after the first find.
+  // walk, plus one cycle for every read lost to the older walk on a shared
+  // bank. Its commit group follows that of the first find, which was
+  // accepted a cycle earlier, so the group costs nothing.
   scenario("uf_walk_at_acceptance", 8, [&](int) {
     bench.start_decode(table);
     Forest forest = plant(bench.rng, 2, 8);
@@ -1654,13 +1800,199 @@ int main(int argc, char** argv) {
     if (!bench.burst(ports, table, 0.0)) return false;
 
     uint64_t links = static_cast<uint64_t>(bench.figures.deepest);
-    uint64_t bound = 6 + 4 * links + (links + 1) + 1;
+    uint64_t bound = 7 + 4 * links + (links + 1);
     if (bench.figures.latency <= bound) return true;
     std::printf("  uf_walk_at_acceptance: latency %llu cycles at %llu links, bound %llu\n",
                 static_cast<unsigned long long>(bench.figures.latency), static_cast<unsigned long long>(links),
                 static_cast<unsigned long long>(bound));
     return false;
   });
+
+  // Cursor at the tail
+  //
+  // A lead batch is accepted in one cycle, and a probe of 1 to 5 root finds
+  // follows 2 to 9 cycles later, when every side of the lead has its walker.
+  // Across the gaps the probe is accepted with the lead still walking, beside
+  // a commit of the lead at the head, and on an empty table. The lead is 1 to
+  // 5 root finds, 1 to 5 defects or one union of two roots on two banks.
+  //
+  // The probe finds read their own banks on free walkers and answer in 7
+  // cycles, except the fifth. Its entry shares the hand-off port of the first
+  // and its walk ends in the same cycle, so it waits one cycle more.
+  {
+    int cases = 0, wrong = 0;
+    scenario("uf_cursor_at_tail", 2, [&](int decode) {
+      bench.start_decode(table);
+      std::vector<Vertex> live = live_vertices(static_cast<int>(bench.rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+
+      // roots by bank, half of them with a second member
+      std::array<std::vector<Vertex>, BANKS> roots;
+      std::vector<Vertex> spare;
+      for (const Vertex& v : live) {
+        std::vector<Vertex>& list = roots[bank_of(v.addr)];
+        if (list.size() < 24) list.push_back(v);
+        else spare.push_back(v);
+      }
+      std::vector<Request> defects, joins;
+      for (const auto& list : roots) {
+        for (size_t n = 0; n < list.size(); n++) {
+          defects.push_back(Request{UF_DEFECT, list[n], list[n], 0});
+          if (n % 2 != 0) continue;
+          joins.push_back(Request{UF_UNION, list[n], spare.back(), 0});
+          spare.pop_back();
+        }
+      }
+      if (!bench.send(defects, table) || !bench.send(joins, table)) return false;
+
+      std::vector<int> bank_order(BANKS);
+      for (int b = 0; b < BANKS; b++) bank_order[b] = b;
+      auto some_ports = [&](int count) {
+        std::vector<int> ports = {0, 1, 2, 3, LANES};
+        std::shuffle(ports.begin(), ports.end(), bench.rng);
+        ports.resize(static_cast<size_t>(count));
+        std::sort(ports.begin(), ports.end());
+        return ports;
+      };
+      auto some_root = [&](int bank, const std::vector<int>& avoid) {
+        std::vector<Vertex> list;
+        for (const Vertex& v : roots[bank])
+          if (table.root_of(v.addr) == v.addr && std::find(avoid.begin(), avoid.end(), v.addr) == avoid.end())
+            list.push_back(v);
+        return list.empty() ? Vertex{-1, 0, 0, -1} : list[bench.rng() % list.size()];
+      };
+
+      static const char* lead_names[] = {"finds", "defects", "union"};
+      for (int kind = 0; kind < 3; kind++) {
+        for (int lead = 1; lead <= (kind == 2 ? 1 : 5); lead++) {
+          for (int probe = 1; probe <= 5; probe++) {
+            for (int gap = 2; gap <= 9; gap++) {
+              std::vector<Bench::Slot> slots;
+              std::vector<int> avoid;
+
+              // lead batch
+              std::shuffle(bank_order.begin(), bank_order.end(), bench.rng);
+              std::vector<int> ports = some_ports(lead);
+              for (int i = 0; i < lead; i++) {
+                if (kind == 0) {
+                  Vertex v = some_root(bank_order[i], avoid);
+                  slots.push_back(Bench::Slot{0, ports[i], Request{UF_FIND, v, v, 0}});
+                } else if (kind == 1) {
+                  Vertex v = spare.back();
+                  spare.pop_back();
+                  slots.push_back(Bench::Slot{0, ports[i], Request{UF_DEFECT, v, v, 0}});
+                } else {
+                  Vertex a = some_root(bank_order[0], avoid), b = some_root(bank_order[1], avoid);
+                  avoid = {a.addr, b.addr};
+                  slots.push_back(Bench::Slot{0, ports[i] % LANES, Request{UF_UNION, a, b, 0}});
+                }
+              }
+
+              // probe batch, one bank each
+              size_t first = slots.size();
+              std::shuffle(bank_order.begin(), bank_order.end(), bench.rng);
+              ports = some_ports(probe);
+              for (int i = 0; i < probe; i++) {
+                Vertex v = some_root(bank_order[i], avoid);
+                slots.push_back(Bench::Slot{static_cast<uint64_t>(gap), ports[i], Request{UF_FIND, v, v, 0}});
+              }
+              for (const Bench::Slot& slot : slots)
+                if (slot.req.a.addr < 0 || slot.req.b.addr < 0) {
+                  std::printf("  uf_cursor_at_tail: no root left for a case\n");
+                  return false;
+                }
+
+              std::vector<uint64_t> latency;
+              if (!bench.timed(slots, table, latency, 4)) return false;
+              cases++;
+              for (size_t n = first; n < slots.size(); n++) {
+                uint64_t want = n - first < 4 ? 7 : 8;
+                if (latency[n] == want) continue;
+                if (wrong++ < 10)
+                  std::printf("  uf_cursor_at_tail: lead %d %s, probe %d, gap %d: probe find %zu on port %d "
+                              "answered in %llu cycles, %llu documented\n",
+                              lead, lead_names[kind], probe, gap, n - first, slots[n].port,
+                              static_cast<unsigned long long>(latency[n]), static_cast<unsigned long long>(want));
+              }
+            }
+          }
+        }
+      }
+      if (decode == 1 || wrong)
+        std::printf("  uf_cursor_at_tail: %d cases, %d probe finds off their documented latency\n", cases, wrong);
+      return wrong == 0;
+    });
+  }
+
+  // Find beside a union commit
+  //
+  // Two binomial trees of 1 to 8 members lie wholly in one bank, so the union
+  // of their roots commits a pair of words on one bank. A find on either root
+  // or on a member below one follows the union after 1 to 12 cycles. One of
+  // the gaps puts the first read of the find in the cycle in which the bank
+  // writes the first word of the pair, and the next one in the cycle of the
+  // second word. Every decode runs from a seed of its own.
+  {
+    std::map<uint64_t, int> union_latency;
+    scenario("uf_find_beside_commit", 24, [&](int decode) {
+      std::mt19937_64 rng(static_cast<uint64_t>(decode) + 1);
+      bench.start_decode(table);
+      std::vector<Vertex> live = live_vertices(static_cast<int>(rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), rng);
+      std::array<std::vector<Vertex>, BANKS> bank;
+      for (const Vertex& v : live) bank[bank_of(v.addr)].push_back(v);
+
+      std::vector<std::array<std::vector<Vertex>, 2>> pairs;
+      std::array<size_t, BANKS> used{};
+      std::vector<std::vector<Vertex>> trees;
+      size_t turn = rng();
+      for (size_t n = 0; n < 48; n++) {
+        size_t b = (turn + n) % BANKS;
+        std::array<std::vector<Vertex>, 2> pair;
+        for (auto& tree : pair) {
+          size_t size = size_t{1} << (rng() % 4);
+          tree.assign(bank[b].begin() + static_cast<long>(used[b]),
+                      bank[b].begin() + static_cast<long>(used[b] + size));
+          used[b] += size;
+          trees.push_back(tree);
+        }
+        pairs.push_back(pair);
+      }
+      std::vector<Request> defects;
+      for (const auto& tree : trees)
+        for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0});
+      if (!bench.send(defects, table) || !bench.send(binomial_unions(trees, 3), table)) return false;
+
+      for (size_t n = 0; n < pairs.size(); n++) {
+        uint64_t gap = 1 + n % 12;
+        int      target = static_cast<int>(n / 12);
+        std::array<Vertex, 2> top;
+        for (int side = 0; side < 2; side++)
+          for (const Vertex& v : pairs[n][side])
+            if (table.root_of(v.addr) == v.addr) top[side] = v;
+
+        const std::vector<Vertex>& tree = pairs[n][target & 1];
+        Vertex found = top[target & 1];
+        if (target >= 2 && tree.size() > 1)
+          while (found.addr == top[target & 1].addr) found = tree[rng() % tree.size()];
+
+        if (rng() & 1) std::swap(top[0], top[1]);
+        std::vector<Bench::Slot> slots = {
+            Bench::Slot{0, static_cast<int>(rng() % LANES), Request{UF_UNION, top[0], top[1], 0}},
+            Bench::Slot{gap, static_cast<int>(rng() % PORTS), Request{UF_FIND, found, found, 0}}};
+        std::vector<uint64_t> latency;
+        if (!bench.timed(slots, table, latency, 4)) return false;
+        union_latency[latency[0]]++;
+      }
+      if (decode == 23) {
+        std::string text;
+        for (const auto& entry : union_latency)
+          text += " " + std::to_string(entry.first) + " (" + std::to_string(entry.second) + ")";
+        std::printf("  uf_find_beside_commit: unions answered in cycles (count)%s\n", text.c_str());
+      }
+      return true;
+    });
+  }
 
   int passed = 0, failed = 0;
   for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
