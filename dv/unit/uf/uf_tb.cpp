@@ -314,9 +314,10 @@ class Bench {
 
   int generation_limit() const { return static_cast<int>(dut_->generation_limit); }
 
-  // Bound on acceptance to response. A lone find takes 6 cycles plus 4 per
-  // link, and a request can wait behind every older entry of the table, each
-  // costing as much as the deepest walk named so far in the test.
+  // Bound on acceptance to response, 65 walks of 6 cycles plus 4 per link of
+  // the deepest path named so far in the test. A request can wait behind
+  // every older entry of the 32-entry table, each costing at most a lone
+  // find of 7 cycles plus 4 per link, which stays well inside it.
   uint64_t progress_bound() const { return (TABLE_DEPTH + 1) * (6 + 4 * static_cast<uint64_t>(figures.deepest)); }
 
   void start_decode(RootTable& table) {
