@@ -274,3 +274,87 @@ bound into every ``cq_uf``.
      - minor
      - The cursor is an offset from the head, from 0 to the table size.
      - ``cursor_in_table``, ``cursor_before_waiting``
+
+4 Root Table Assignment Stage
+-----------------------------
+
+Walkers were first offered to the requests of the table only, from the cycle
+after their acceptance, to take the port ready and the accepted count out
+of the assignment logic of ``cq_uf``. This change was made in the RTL as a
+fix of a failing timing path and reviewed against the specification and the
+architecture afterwards. The review found no fault in the design. The
+findings below are faults and gaps of the architecture text, each resolved
+in section 3.5 or in the test plan and covered by the test in the last
+column.
+
+.. list-table:: Root table assignment stage review
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - 26
+     - Five requests accepted in one cycle on an empty table. The text
+       offered walkers to the requests accepted in that cycle, and two
+       sentences later said that a request is first offered walkers in the
+       next cycle.
+     - major
+     - The window holds the entries of the table at the start of the cycle,
+       and a walked side is loaded in ``SIDE_WAIT``.
+     - ``uf_cursor_at_tail``, ``uf_find_latency``
+   * - 27
+     - A lone find on a root of an idle table. The start of a walk was not
+       defined, so the 7-cycle figure and the older wording of section 6.1
+       described the same cycle, and no test checked the figure.
+     - minor
+     - The start is the cycle in which a side takes its walker, and the
+       timing of a lone find is given cycle by cycle.
+     - ``uf_find_latency``, exactly ``7 + 4*L`` cycles for ``L`` = 0 to 4
+   * - 28
+     - The cursor at the tail while requests are accepted, with and
+       without a commit at the head in the same cycle. The rule that keeps
+       the new entries under the cursor was implied only.
+     - minor
+     - The cursor stops at the entries of the table at the start of the
+       cycle and drops by the entries that commit.
+     - ``uf_cursor_at_tail``
+   * - 29
+     - Four unions take all 8 walkers of the reduced build in the cycle
+       after their acceptance, and a find accepted with them waits for the
+       deepest walk. Counted from acceptance, its wait is one cycle over
+       ``UF_WAIT_BOUND``.
+     - minor
+     - The bound counts from the first cycle in which the side is the
+       oldest one in ``SIDE_WAIT``, as the checker does.
+     - ``wait_bounded`` in every reduced-build test. No directed case on
+       the reduced table was built.
+   * - 30
+     - The row of ``uf_walk_at_acceptance`` kept a base of 6 cycles with a
+       start one cycle after acceptance.
+     - minor
+     - The bound is written ``7 + 4*L + (L + 1)``, the same number as
+       before.
+     - ``uf_walk_at_acceptance``
+   * - 31
+     - A find accepted in the cycle in which a union commits issues its
+       first read in the cycle in which the bank writes the first root
+       word, a timing that was rare before the change.
+     - minor
+     - None needed in the architecture, because a walker takes a commit
+       write to its cursor in place of a read in flight.
+     - ``uf_find_beside_commit``
+   * - 32
+     - The height of the walk bounds was named ``H``, which the algorithm
+       uses for ``(MAX_DISTANCE - 1)/2``, and ``VERTEX_MAX`` and
+       ``UF_PORTS`` were not defined.
+     - minor
+     - The height is ``UF_HEIGHT``, and both constants are defined in
+       section 3.5.
+     - none needed
+
+The review also pointed out that the walker pool figures of section 6.1
+and the README were measured with offers in the acceptance cycle. They
+were measured again by ``make profile`` on this design.
