@@ -1402,3 +1402,431 @@ cycles. The pass is the largest part of every decode, 36 % at 0.1 % and 59 %
 with random classes, and the cycles after the last pop (about 48 per step
 at every noise level) are its pipeline drain. Apart from the collapsed
 pass, no planned change shortens the popping part of a pass.
+
+6.2 Planned growth and release schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This section gives the planned schedule of the engine, which is not yet built.
+The rest of this document describes the built design, and the figures of
+section 6.1 were measured on it. In the planned schedule a growth step is one
+pass whose unions commit behind its fills. The next pass starts at a step
+fence about 20 cycles after the last token of the pass before, a pass may
+apply several steps at once, and peeling releases commit layers against the
+exact lowest layer of every tree in flight. Every record stays bit-exact with
+the model, because the engine still executes the steps of Decoding Algorithm
+section 3.2 on sets.
+
+6.2.1 Overlapped step
+^^^^^^^^^^^^^^^^^^^^^
+
+Fusion events leave the fusion store while the pass that made them still runs,
+in store order and up to four per cycle. An event group that finds the store
+and the linking buffer empty goes straight to the linking buffer. A lane
+serves a link before a popped vertex, because a held link lets the store fill
+while a held vertex only delays a find that the lane ring covers. The union
+and boundary requests of a step therefore commit in store order, as today.
+
+Finds of a pass and unions of its own step now meet in the root table. A
+vertex popped late in step ``s`` can walk to a root that a union of step ``s``
+has already changed, while its growth must follow the activity of its cluster
+at the start of the step. The root table keeps that activity with a tag. In
+this section ``s`` numbers the passes, which equals the step count until a
+pass applies several steps (section 6.2.2), and step ``s`` is the step or
+steps that pass ``s`` applies. The tag is the pass number. Every request
+carries the pass it belongs to (``pass`` in ``cq_uf_req_t``), and every table
+word gains the fields listed below.
+
+.. list-table:: Root table word fields added
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``pass_tag``
+     - 8
+     - pass of the last commit that changed the word as a root or linked it
+   * - ``start_active``
+     - 1
+     - activity of the cluster of the word at the start of pass ``pass_tag``
+   * - ``low_defect``
+     - 6
+     - roots only, layer of the lowest defect of the cluster (section 6.2.4)
+
+The commit stage and the walkers apply the rules below, and peel finds ignore
+the tags. A commit needs one compare of ``pass_tag`` with the request pass and
+a one-bit multiplexer.
+
+.. list-table:: Pass tag rules
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Event
+     - Rule
+   * - union or boundary request of step ``s`` that changes root ``r``
+     - When ``r`` is not yet tagged ``s``, ``start_active`` takes the activity
+       of ``r`` before the request and ``pass_tag`` takes ``s``. The request
+       then takes effect as today.
+   * - union of step ``s`` that links root ``r`` under root ``R``
+     - The child word of ``r`` keeps ``start_active`` as the rule above leaves
+       it and is tagged ``s``. ``R`` follows the rule above.
+   * - non-member ``b`` joining in step ``s``
+     - Tagged ``s`` with ``start_active`` 0, as ``b`` is in no pass of step
+       ``s``.
+   * - defect request
+     - Tagged 0 with ``start_active`` 1.
+   * - growth find of step ``s``
+     - The walk ends at a live root or at the first child word tagged ``s``.
+       The response carries ``grow_active``, which is ``start_active`` of that
+       word when it is tagged ``s`` and the activity of the root otherwise.
+   * - path halving during step ``s``
+     - A halving write that would skip a word tagged ``s`` is dropped. Every
+       other halving write keeps the tag and start bit of the word it
+       rewrites.
+
+The result equals that of the algorithm for the following reason. Let ``x`` be
+popped in pass ``s`` and ``r`` be its root at the start of step ``s``. Unions
+link roots only, and no halving write jumps over a word tagged ``s``, so every
+link from ``x`` up to ``r`` is older than step ``s``. The first commit of step
+``s`` on ``r`` stores the activity that ``r`` had at the start of the step,
+and no later commit of the step overwrites it. The walk of ``x`` therefore
+ends at ``r`` and reports the activity of its cluster at the start of step
+``s``, as every find of pass ``s`` does today because it commits before the
+first union of the step. Unions commit in the same order as now, so the
+cluster sizes and roots after each step are the same as well. Only the shape
+of the trees below the roots changes, through the halving writes, and no
+record depends on it.
+
+Pass ``s+1`` begins at the fence of step ``s``. The fence opens in the first
+cycle in which pass ``s`` has taken its last vertex, no token or result of
+pass ``s`` remains in a lane, the support table or a collector, the fusion
+store and the linking buffer are empty, no lane holds a link in its request
+register and the overflow flag is clear. The fence waits for the acceptance of
+the last union of step ``s`` and not for its commit, because the table commits
+in acceptance order, so every find of pass ``s+1`` commits after every union
+of step ``s``. Before the fence, pass ``s+1`` may pop into the popped and
+sorted buffers (three groups), so that its first group is handed to the lanes
+in the cycle the fence opens.
+
+Pass ``s+1`` takes every vertex pushed back in step ``s``. Survivors and
+joined vertices of step ``s`` enter the boundary FIFO in the order they leave
+their collectors, survivors first within a cycle. A survivor of pass ``s+1``
+waits in the vertex collector until the last response of step ``s`` has
+returned and its joined vertex has been pushed, so the vertices of step ``s``
+stay ahead of those of step ``s+1``. The take limit of pass ``s+1`` rises with
+every push of step ``s`` and is final with the last response of step ``s``.
+This changes the push order of Decoding Algorithm section 3.4, which no record
+depends on, and that section is to be amended with the RTL.
+
+Pass ``s+1`` runs ahead of the last response of step ``s``, and no token of it
+is granted before that response. In the cycle of the last response, the active
+count and the number of steps ``k`` of the next pass (section 6.2.2) are
+known. When the active count is zero or no vertex was pushed back in step
+``s``, growth ends. Pops stop, the vertices taken are dropped, ``G`` keeps its
+value, and ``done`` follows the responses of the finds already accepted.
+Otherwise the step count rises by ``k`` in that cycle. The states of
+``cq_grow`` in the planned schedule are listed below. ``ST_UNION`` and
+``ST_CHECK`` are removed.
+
+.. list-table:: Growth states of the planned schedule
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Work
+   * - ``ST_LOAD``
+     - defects enter the boundary FIFO and the root table, one per cycle
+   * - ``ST_PASS``
+     - pops, finds and tokens of one pass, and the unions of its step as its
+       fills leave the support table
+   * - ``ST_FENCE``
+     - the pass has taken its last vertex. Its tokens, results and links
+       drain, and the first groups of the next pass wait in the dispatch
+       buffers.
+   * - ``ST_SCAN``
+     - recovery scan after a fusion store overflow, unions running beside it
+   * - ``ST_DRAIN``
+     - no pass follows. The last responses return, then ``done``.
+
+The cycles that stay per step are listed below, from the grant of the last
+token of pass ``s`` in cycle ``T`` to the first token of pass ``s+1``. They
+follow from the latencies of the RTL and were not measured.
+
+.. list-table:: Step restart chain
+   :header-rows: 1
+   :widths: 56 14 30
+
+   * - Stage
+     - Cycles
+     - Done at
+   * - support read-modify-write and result flops, last fill known
+     - 4
+     - ``T+4``
+   * - store bypass, linking buffer, last union accepted
+     - 2
+     - ``T+6``
+   * - fence open, first group in the lanes, first find accepted
+     - 2
+     - ``T+8``
+   * - find on a root (6 with the port read of section 6.2.3)
+     - 7
+     - ``T+15``
+   * - lane ring, query register, decoding graph, first token granted
+     - 5
+     - ``T+20``
+
+About 20 cycles per step remain, 19 with the port read, and 4 more for every
+link that the first finds follow. They remain because the activity of a vertex
+in pass ``s+1`` depends on the last fill of pass ``s``, which is known only
+after its support read, and on a find that commits behind the last union of
+step ``s``. By the same latencies the present schedule spends about 22 cycles
+of this chain inside the pass (6 at its end and 16 at its start) and adds the
+union and check states, which the planned schedule removes. The last step of a
+decode ends about 8 cycles after its pass, when the response to its last union
+returns.
+
+On an overflow the fence stays closed. The unions in the store drain, the
+recovery scan reads every vertex pushed back in step ``s``, and the fence
+opens after the scan events have been accepted. Vertices already in the
+dispatch buffers go to the lanes as scan vertices. A joined vertex in the scan
+range records again at most the edge that joined it, and a union of two
+members of one cluster changes nothing.
+
+6.2.2 Collapsed steps
+^^^^^^^^^^^^^^^^^^^^^
+
+When every non-full edge of every active cluster needs at least ``k`` more
+steps to fill, one pass applies ``k`` steps. Every token of an active vertex
+adds ``k`` half-steps, support saturates at full, and the step count rises by
+``k``. No edge fills in the first ``k-1`` of these steps, so no union and no
+change of activity happens in them, and the ``k`` steps grow the same edges
+from the same ends as ``k`` single steps. The full edges, fusions and boundary
+flags after the pass and ``G`` are therefore those of single steps. The
+collapse is a rule of the engine only. The reference model keeps single steps
+of Decoding Algorithm section 3.2, and the records are identical.
+
+The support word already holds the step of its last growth (``full_step``), so
+a token sees whether its edge was grown before in the same pass. After its
+update, a token whose edge stays non-full gives the steps the edge still
+needs, which are the half-steps remaining when the word was not grown before
+in the pass and half of them rounded up when it was. A first-end value is
+never below the value of the second end of the same edge, so the minimum ``m``
+over the tokens of a pass is the minimum over its edges with the ends of that
+pass. Classes 0 to 3 need 2, 4, 6 and 8 half-steps, so ``m`` is at most 8
+and takes 4 bits.
+
+The first pass has ``k = 1``, and scan tokens leave ``m`` as it is. ``k`` of
+pass ``s+1`` is ``m`` of pass ``s`` when no union or boundary response of step
+``s`` reported an active root, and 1 otherwise. With no active root reported,
+every cluster that a fill of step ``s`` changed is inactive in step ``s+1``,
+so the active clusters of step ``s+1`` are active clusters of step ``s`` that
+no fill touched. Every vertex of them grew in pass ``s``, and each of their
+edges has the same ends in step ``s+1`` or fewer, where a neighbouring cluster
+turned inactive. ``m`` can therefore only be too small, and a smaller ``k``
+applies fewer steps than allowed, which is exact. The edge cases are listed
+below.
+
+.. list-table:: Collapsed steps by edge
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Edge
+     - Behaviour
+   * - dead qubit
+     - Full at its first support, so it never gives a value to ``m``. Every
+       non-full edge of a collapsed pass was grown in the pass before, so a
+       dead edge cannot meet a pass with ``k > 1``. The checker asserts it,
+       and the table still fills such an edge at its first token.
+   * - grown from both ends
+     - Each token adds ``k``. With ``2k-1`` or ``2k`` half-steps remaining the
+       second token fills it, in step ``k`` as with single steps, and only
+       that token records the fusion.
+   * - full in the pass
+     - ``full_step`` takes the step count after the rise, so the keep rule and
+       the recovery scan see every fill of the pass as fresh.
+
+6.2.3 Root table
+^^^^^^^^^^^^^^^^
+
+The planned schedule shortens the find and keeps one union commit per cycle.
+Once the unions of a step commit behind its pass, their commit cycles stop
+adding to the decode. By the profile a step fills 12.7, 36.2 and 28.7 edges on
+average against passes of 55.8, 119.9 and 166.2 cycles, so one union commit
+per cycle uses at most 0.3 of the pass cycles on average, and the table
+already commits 1.14 to 1.67 finds per pass cycle in which it holds a request.
+Two commits per cycle would only shorten the union tail at a fence. The find,
+in contrast, lies once in the restart chain of every step.
+
+A find on a root answers 7 cycles after its acceptance on an idle table. One
+cycle goes to the walker offer, four to the first word, one to the hand-off to
+the side and one to the commit. Each growth port gets a port read, which
+issues the read of operand ``a`` in the acceptance cycle from the lane request
+register, a flop, on any bank that no walker reads in that cycle. The walker
+assignment, which holds the worst paths of ``cq_uf``, is not touched. A port
+read that returns a live root, or a child tagged with the current pass, hands
+its end to the side, and the find answers after 6 cycles. A port read that
+loses its bank is not issued, and one that returns another child gives its
+side a walker that starts from the parent. Commits at the hand-off would save
+one more cycle, but they put the hand-off ports in front of the commit logic
+and are not planned. Finds and unions now mix in the table, so a union at the
+head holds the finds behind it until it commits, which the lane rings cover.
+
+6.2.4 Release during peeling
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Commit layers are released as they become final. The count of final layers is
+the smaller of the lowest layer of every tree in flight and the stream floor
+less ``R'``, capped at the commit layers, and it reaches the commit layers
+when the stream has ended and no tree is in flight. The lowest layer of a tree
+is the ``lowest_layer`` of its root state, which ``cq_peel`` already reads
+with the find of its starting defect, and no reach is taken off it. ``R'`` is
+the largest ``low_defect - lowest_layer`` of any cluster whose lowest layer
+lies below the commit layers. Growth keeps it as a running maximum over the
+root states of its union and boundary responses and hands it to ``cq_peel`` on
+``cq_edge_if`` (``reach``) beside ``G``. It never exceeds ``R = floor(G/2)``,
+by the argument of Decoding Algorithm section 4.6. Trees are expanded and
+retired in the order they started instead of by the lowest slot index, so the
+trees that hold the count end first.
+
+A released layer can no longer change for the following reason. The record of
+round ``j`` changes only by a spatial toggle in layer ``j``, which comes from
+a cluster with a vertex in that layer. A finished tree has queued every toggle
+ahead of the marker. A tree in flight has its lowest layer above ``j``. A
+cluster not yet started has its lowest defect at or above the stream floor,
+because defects are taken in ascending order and a cluster starts at its
+lowest defect, and its lowest layer is at most ``R'`` below that defect.
+Clusters that are not peeled toggle nothing. The slot minimum, which is one
+cycle old, stays safe, because a tree that starts in a cycle has its lowest
+layer at or above its own defect layer less ``R'``, and that defect layer is
+the new stream floor. The highest layer of a tree does not enter the count,
+because rounds leave in order and a tree in flight holds every round from its
+lowest layer up.
+
+6.2.5 Dispatch
+^^^^^^^^^^^^^^
+
+The 33 cycles from the acceptance of the last round to the first defect taken
+by growth pass through the descriptor queue, the copy of the last slice from
+the pool (six words), the loaded count of the ring, window formation,
+dispatch, the start of ``cq_grow`` (5 to 6 cycles by the profile) and the
+first ring read. Two parts can go.
+
+1. Dispatch waits for the last slice to be allocated and formed, not copied.
+   The defect stream reads layer ``n-1`` last and waits there until the loaded
+   count covers it. The stream reads at most one layer per cycle, so at w = 17
+   it reaches that layer 33 cycles or more after dispatch, when the copy has
+   landed.
+2. After the peel of the previous decode is done, ``cq_grow`` pulses
+   ``decode_start`` and advances the support generation while idle, once the
+   table and the scrub allow it. The first defect is then taken in the cycle
+   after the geometry arrives.
+
+The acceptance of the last round, the formation decision on its flags (final
+readout, epoch) and the first ring read stay. The two changes are estimated at
+about 12 cycles (5 of start and about 7 of copy) from the stage counts of the
+RTL, as the split of the 33 cycles was not measured.
+
+6.2.6 Estimated figures
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The planned figures below are estimates and were not measured. Each starts
+from a figure of section 6.1 or of ``make latency`` and takes off the savings
+of this section. For the overlap it takes off the bound of section 6.1 for the
+union, scan and check behind the pass, less 8 cycles for the last step. The
+port read saves one cycle per step, with ``G`` from section 6.1, and the
+collapse lies between the bounds of section 6.1 for ``k`` found by a pass and
+``k`` known ahead. Dispatch saves 12 cycles, and the release change is not
+counted. The falls of the 99.9th percentile are added as if they came from the
+same decodes, which they need not.
+
+.. list-table:: Estimated figures of the planned schedule
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Measured
+     - Taken off
+     - Estimate
+   * - commit latency at 0.1 %, mean
+     - 494
+     - 31.9 + 1.7 + 12
+     - 448
+   * - commit latency at 0.1 %, median (sum of part medians 491)
+     - 491
+     - 31.9 + 1.7 + 12
+     - 445
+   * - commit latency at 0.1 %, p99.9
+     - 736
+     - 83 + 4 + 12
+     - 637
+   * - decode with random classes, mean
+     - 1,775.9
+     - 248.1 + 6.3 + 2.6 to 94.7
+     - 1,427 to 1,519
+   * - decode with random classes, p99.9
+     - 4,103
+     - 602 + 14
+     - 3,487
+   * - decode at 0.3 %, class 0, mean
+     - 659.7
+     - 89.1 + 2.0 + 0.0 to 1.8
+     - 567 to 569
+
+The random-class decode then meets its 1,632 cycles with a margin of over 100.
+The latency target of 600 is met only when the release change takes at least
+37 more cycles off the tail. The output of 17 records takes 170 beats from the
+first release, and the first release comes about 50 cycles after peeling
+starts at 0.1 % (97.4 - 51.6 + 4.2 in section 6.1), so the release change can
+take off at most about that much.
+
+6.2.7 Review cases
+^^^^^^^^^^^^^^^^^^
+
+The cases below must be worked through with the RTL and the checker, and each
+one is given with its expected behaviour.
+
+.. list-table:: Review cases of the planned schedule
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Expected behaviour
+   * - union in pass ``s`` that makes an active cluster even while its
+       vertices are still to be popped
+     - A union of two odd clusters tags the surviving root, or the child word
+       of the linked root, with ``s`` and ``start_active`` 1. Later finds of
+       pass ``s`` stop there and report active, so every vertex of the cluster
+       grows in step ``s``. The response gives ``active_delta`` -2, and the
+       finds of pass ``s+1`` pass the tag and report the cluster inactive.
+   * - collapsed pass with classes 0 to 3, a dead edge and an edge grown from
+       both ends
+     - After a step without an active root in its responses, ``k`` is the
+       smallest need of the pass before, for example 3 when the nearest edge
+       is a class-2 edge grown for three steps from one end. A class-0 edge
+       cannot be open in a pass of ``k = 3``. A dead edge is full after its
+       first token and never sets ``m``. An edge grown from both ends with 5
+       half-steps left fills at its second token in a pass of ``k = 3``, and
+       only that token records the fusion. ``G`` rises by 3, and the model, in
+       single steps, gives the same full edges and records.
+   * - fusion store overflow in a collapsed pass
+     - The fence stays closed, the store drains, and the scan reads every
+       vertex pushed back in the step and records again the edges whose
+       ``full_step`` equals the step count after the rise. The duplicates
+       change nothing, and the next pass starts with ``k = 1`` if any response
+       of the step reported an active root.
+   * - tree released early beside a tree in flight that reaches the same layer
+     - A tree with lowest layer 3 ends while a tree with lowest layer 2 is
+       still in flight. The count stays at 2 although the first tree toggled
+       layer 3, and rises past 2 only when the second tree has queued its last
+       toggle. When the decode also holds a cluster with its lowest defect in
+       layer 4 and its lowest layer 1, ``R'`` is at least 3, so the count
+       stays at 1 or below until that tree starts and at 1 until it ends.
+   * - activation round accepted during such a decode
+     - The decode keeps the bank index and geometry it was dispatched with.
+       The activation changes only rounds from that round on, and the old
+       epoch ends with an epoch closure as today. Records of the old epoch
+       leave earlier, but its last record still needs every layer of the
+       closure to be final, which needs every tree of that closure to have
+       ended, so the bank lock holds while the engine reads that bank. The
+       carries of the closure still arrive before ``done`` and are masked with
+       the new bank as today.
