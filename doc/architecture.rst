@@ -1424,7 +1424,7 @@ in store order and up to four per cycle. An event group that finds the store
 and the linking buffer empty goes straight to the linking buffer. A lane
 serves a link before a popped vertex, because a held link lets the store fill
 while a held vertex only delays a find that the lane ring covers. The union
-and boundary requests of a step therefore commit in store order, as today.
+and boundary requests of a step therefore commit in store order.
 
 Finds of a pass and unions of its own step now meet in the root table. A
 vertex popped late in step ``s`` can walk to a root that a union of step ``s``
@@ -1432,9 +1432,12 @@ has already changed, while its growth must follow the activity of its cluster
 at the start of the step. The root table keeps that activity with a tag. In
 this section ``s`` numbers the passes, which equals the step count until a
 pass applies several steps (section 6.2.2), and step ``s`` is the step or
-steps that pass ``s`` applies. The tag is the pass number. Every request
-carries the pass it belongs to (``pass`` in ``cq_uf_req_t``), and every table
-word gains the fields listed below.
+steps that pass ``s`` applies. The tag is the pass number. Every lane request
+carries the pass it belongs to (``pass`` in ``cq_uf_req_t``). Defect requests
+carry pass 0, the first pass is pass 1, and a union or boundary request
+carries the pass of its step. Wherever a rule below compares a tag with "its
+pass", it is the pass carried by the request, and the table holds no pass
+count of its own. Every table word gains the fields listed below.
 
 .. list-table:: Root table word fields added
    :header-rows: 1
@@ -1453,9 +1456,25 @@ word gains the fields listed below.
      - 6
      - roots only, layer of the lowest defect of the cluster (section 6.2.4)
 
-The commit stage and the walkers apply the rules below, and peel finds ignore
-the tags. A commit needs one compare of ``pass_tag`` with the request pass and
-a one-bit multiplexer.
+The tag never wraps within a decode. A cluster that is active in a step
+contains, at the start of every earlier step, a cluster that was active in
+that step, because a merged cluster is odd only when one of its parts is odd
+and has no boundary only when none of its parts has one. Following these clusters
+back to a defect ``x``, every edge at their border grows in every step, so
+an edge of class 3 or less fills within 8 steps and the chain reaches a
+boundary edge within ``8*B`` steps of the first. ``B`` is the largest number
+of edges, the boundary edge included, from a vertex to a boundary of its
+graph. An X vertex in column ``j`` is at most ``min(j, d-j)`` edges from a
+side boundary within its layer, and a Z vertex in row ``i`` at most
+``min(i, d-i)``, so ``B = (d-1)/2``. Dead qubits and dead stabilizers only
+shorten the chain. Hence ``G <= G_MAX = 4*(d-1)``, which is 64 at
+``MAX_DISTANCE`` 17. A pass applies at least one step, so a decode has at
+most ``G`` passes, and the checker asserts ``passes <= G <= G_MAX``, well
+below the 256 values of the tag.
+
+The commit stage, the walkers and the finished sides apply the rules below,
+and peel finds ignore the tags. A commit needs one compare of ``pass_tag``
+with the request pass and a one-bit multiplexer.
 
 .. list-table:: Pass tag rules
    :header-rows: 1
@@ -1468,34 +1487,55 @@ a one-bit multiplexer.
        of ``r`` before the request and ``pass_tag`` takes ``s``. The request
        then takes effect as today.
    * - union of step ``s`` that links root ``r`` under root ``R``
-     - The child word of ``r`` keeps ``start_active`` as the rule above leaves
-       it and is tagged ``s``. ``R`` follows the rule above.
+     - Both words of the commit are tagged ``s``. Each keeps the
+       ``start_active`` that the rule above gives it, the activity of its own
+       cluster at the start of step ``s``.
    * - non-member ``b`` joining in step ``s``
      - Tagged ``s`` with ``start_active`` 0, as ``b`` is in no pass of step
        ``s``.
    * - defect request
      - Tagged 0 with ``start_active`` 1.
-   * - growth find of step ``s``
-     - The walk ends at a live root or at the first child word tagged ``s``.
-       The response carries ``grow_active``, which is ``start_active`` of that
-       word when it is tagged ``s`` and the activity of the root otherwise.
-   * - path halving during step ``s``
+   * - walk of a growth find of pass ``s``
+     - Ends at a live root or at the first child word tagged ``s``, whether
+       the word comes from its read or from a commit write taken in place of
+       a read in flight.
+   * - finished side of a growth find of pass ``s``
+     - A child word tagged ``s`` written to its end vertex leaves the side at
+       that vertex with the ``start_active`` of the word, and does not move
+       it to the new parent. A root word written to its end vertex replaces
+       its word as today. The same holds for a find in a commit group that
+       takes the writes of the previous commit. A growth find is ready for
+       its commit group once it has reached its end.
+   * - response of a growth find of pass ``s``
+     - ``member``, ``defect`` and ``grow_active``, which is ``start_active``
+       of the end word when it is tagged ``s`` and the activity of the root
+       otherwise. The root state fields are undefined when the end is a
+       tagged child, and ``cq_grow`` must not use them.
+   * - path halving by a request of pass ``s``
      - A halving write that would skip a word tagged ``s`` is dropped. Every
        other halving write keeps the tag and start bit of the word it
        rewrites.
 
 The result equals that of the algorithm for the following reason. Let ``x`` be
 popped in pass ``s`` and ``r`` be its root at the start of step ``s``. Unions
-link roots only, and no halving write jumps over a word tagged ``s``, so every
-link from ``x`` up to ``r`` is older than step ``s``. The first commit of step
-``s`` on ``r`` stores the activity that ``r`` had at the start of the step,
-and no later commit of the step overwrites it. The walk of ``x`` therefore
-ends at ``r`` and reports the activity of its cluster at the start of step
-``s``, as every find of pass ``s`` does today because it commits before the
-first union of the step. Unions commit in the same order as now, so the
-cluster sizes and roots after each step are the same as well. Only the shape
-of the trees below the roots changes, through the halving writes, and no
-record depends on it.
+link roots only, and no request of pass ``s`` writes a halving that skips a
+word tagged ``s``. A request of an earlier pass has read every word of its
+walk before its own commit, which precedes the first commit of step ``s``,
+and a request of a later pass walks only after every find of pass ``s`` has
+answered. Every link from ``x`` up to ``r`` is therefore older than step
+``s``. The
+first commit of step ``s`` on ``r`` stores the activity that ``r`` had at the
+start of the step, and no later commit of the step overwrites it. A walk or
+a finished side that meets ``r`` after that commit stops at ``r``, whether
+``r`` is still a root or now a child. The find of ``x`` therefore reports
+the activity of its cluster at the start of step ``s``, as every find of
+pass ``s`` does today because it commits before the first union of the step.
+Cluster membership, parity, boundary flag, anchor and lowest layer after each
+step are defined on sets, so they do not depend on the order of the unions.
+The vertex that stays root and the shape of the trees can differ from the
+present schedule, through the halving writes and, when an overflow falls in
+one schedule and not the other, through a different union order. No record
+depends on either.
 
 Pass ``s+1`` begins at the fence of step ``s``. The fence opens in the first
 cycle in which pass ``s`` has taken its last vertex, no token or result of
@@ -1504,19 +1544,22 @@ store and the linking buffer are empty, no lane holds a link in its request
 register and the overflow flag is clear. The fence waits for the acceptance of
 the last union of step ``s`` and not for its commit, because the table commits
 in acceptance order, so every find of pass ``s+1`` commits after every union
-of step ``s``. Before the fence, pass ``s+1`` may pop into the popped and
-sorted buffers (three groups), so that its first group is handed to the lanes
-in the cycle the fence opens.
+of step ``s``. A find of pass ``s+1`` is walked by a walker, which takes the
+commit writes of the union tail in place of its reads, and its side follows
+the write slots from its hand-off as section 3.5 gives. Before the fence,
+pass ``s+1`` may pop into the popped and sorted buffers (three groups), so
+that its first group is handed to the lanes in the cycle the fence opens.
 
 Pass ``s+1`` takes every vertex pushed back in step ``s``. Survivors and
 joined vertices of step ``s`` enter the boundary FIFO in the order they leave
 their collectors, survivors first within a cycle. A survivor of pass ``s+1``
 waits in the vertex collector until the last response of step ``s`` has
 returned and its joined vertex has been pushed, so the vertices of step ``s``
-stay ahead of those of step ``s+1``. The take limit of pass ``s+1`` rises with
-every push of step ``s`` and is final with the last response of step ``s``.
-This changes the push order of Decoding Algorithm section 3.4, which no record
-depends on, and that section is to be amended with the RTL.
+stay ahead of those of step ``s+1``. The take limit of pass ``s+1`` counts
+the pushes of step ``s`` and is final with the last response of step ``s``.
+The last response of step ``s`` is the response to its last union or boundary
+request, and it counts only once the overflow flag is clear and every request
+of a recovery scan of step ``s`` has answered.
 
 Pass ``s+1`` runs ahead of the last response of step ``s``, and no token of it
 is granted before that response. In the cycle of the last response, the active
@@ -1548,11 +1591,11 @@ Otherwise the step count rises by ``k`` in that cycle. The states of
    * - ``ST_DRAIN``
      - no pass follows. The last responses return, then ``done``.
 
-The cycles that stay per step are listed below, from the grant of the last
+The cycles that stay per pass are listed below, from the grant of the last
 token of pass ``s`` in cycle ``T`` to the first token of pass ``s+1``. They
 follow from the latencies of the RTL and were not measured.
 
-.. list-table:: Step restart chain
+.. list-table:: Step restart chain, best case
    :header-rows: 1
    :widths: 56 14 30
 
@@ -1568,29 +1611,67 @@ follow from the latencies of the RTL and were not measured.
    * - fence open, first group in the lanes, first find accepted
      - 2
      - ``T+8``
-   * - find on a root (6 with the port read of section 6.2.3)
+   * - find on a root
      - 7
      - ``T+15``
    * - lane ring, query register, decoding graph, first token granted
      - 5
      - ``T+20``
 
-About 20 cycles per step remain, 19 with the port read, and 4 more for every
-link that the first finds follow. They remain because the activity of a vertex
-in pass ``s+1`` depends on the last fill of pass ``s``, which is known only
-after its support read, and on a find that commits behind the last union of
-step ``s``. By the same latencies the present schedule spends about 22 cycles
-of this chain inside the pass (6 at its end and 16 at its start) and adds the
-union and check states, which the planned schedule removes. The last step of a
-decode ends about 8 cycles after its pass, when the response to its last union
-returns.
+About 20 cycles per pass remain in the best case, and 4 more for every link
+that the first finds follow. The chain leaves out two waits. The first find
+of pass ``s+1`` commits only after the union tail of step ``s``, which
+commits one per cycle, and a find behind a union at the head of the table
+waits until that union commits. The cycles remain because the activity of a
+vertex in pass ``s+1`` depends on the last fill of pass ``s``, which is known
+only after its support read, and on a find that commits behind the last union
+of step ``s``. By the same latencies the present schedule spends about 22
+cycles of this chain inside the pass (6 at its end and 16 at its start) and
+adds the union and check states, which the planned schedule removes. The last
+step of a decode ends about 8 cycles after its pass, when the response to its
+last union returns.
 
-On an overflow the fence stays closed. The unions in the store drain, the
-recovery scan reads every vertex pushed back in step ``s``, and the fence
-opens after the scan events have been accepted. Vertices already in the
-dispatch buffers go to the lanes as scan vertices. A joined vertex in the scan
-range records again at most the edge that joined it, and a union of two
-members of one cluster changes nothing.
+On an overflow the fence stays closed, and the rules below apply.
+
+.. list-table:: Overflow rules of an overlapped step
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Rule
+   * - scan start
+     - The overflow flag is set by a dropped event group. The scan starts
+       once pass ``s`` has taken its last vertex and no token or result of
+       pass ``s`` remains in a lane, the support table or a collector, so no
+       fill or survivor of step ``s`` is still to come.
+   * - scan range
+     - Every vertex pushed in step ``s`` before the scan starts, survivors
+       and joined vertices, beginning with the vertices already in the
+       dispatch buffers, which go to the lanes as scan vertices. Each scan
+       token records again its edge when ``full_step`` equals the step
+       count, and every vertex that remains is pushed back.
+   * - pre-pop
+     - Pass ``s+1`` does not pop from the drop until the scan has taken its
+       last vertex.
+   * - take limit of pass ``s+1``
+     - Cleared when the scan starts, then counts the vertices the scan
+       pushes back and the joined vertices pushed from then on. Pushes of
+       step ``s`` that the scan took are not counted again.
+   * - scan credit
+     - Still applies while unions drain beside the scan. A scan token is
+       granted only while the store count, which includes the events that
+       the unions have not yet taken, leaves room for five cycles of tokens
+       from every lane.
+   * - overflow flag
+     - Cleared when the last token of the scan has left the support table.
+   * - step count
+     - Rises only with the last response of step ``s`` as defined above, so
+       every scan token compares ``full_step`` with the count of step ``s``.
+
+A joined vertex in the scan range records again every edge of it that filled
+in step ``s``. That is more than the edge that joined it when two clusters
+grew into it in the same step. A repeated union finds both operands in one
+cluster and changes nothing.
 
 6.2.2 Collapsed steps
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1603,17 +1684,21 @@ change of activity happens in them, and the ``k`` steps grow the same edges
 from the same ends as ``k`` single steps. The full edges, fusions and boundary
 flags after the pass and ``G`` are therefore those of single steps. The
 collapse is a rule of the engine only. The reference model keeps single steps
-of Decoding Algorithm section 3.2, and the records are identical.
+of Decoding Algorithm section 3.2, and the records are identical. The checker
+asserts, from the support before the pass and the number of active ends, that
+no edge of a collapsed pass fills in its first ``k-1`` steps.
 
 The support word already holds the step of its last growth (``full_step``), so
 a token sees whether its edge was grown before in the same pass. After its
 update, a token whose edge stays non-full gives the steps the edge still
 needs, which are the half-steps remaining when the word was not grown before
-in the pass and half of them rounded up when it was. A first-end value is
-never below the value of the second end of the same edge, so the minimum ``m``
-over the tokens of a pass is the minimum over its edges with the ends of that
-pass. Classes 0 to 3 need 2, 4, 6 and 8 half-steps, so ``m`` is at most 8
-and takes 4 bits.
+in the pass and half of them rounded up when it was. ``m`` is set to 8 at the
+start of every pass, the need of a class-3 edge without support, and takes
+the minimum of the values given. A first-end value is never below the value of
+the second end of the same edge. An edge that its second token fills keeps
+the value of its first token in ``m``, so ``m`` is at most the minimum need
+over the edges that stay open, which can only make ``k`` smaller. ``m`` is at
+most 8 and takes 4 bits.
 
 The first pass has ``k = 1``, and scan tokens leave ``m`` as it is. ``k`` of
 pass ``s+1`` is ``m`` of pass ``s`` when no union or boundary response of step
@@ -1648,28 +1733,33 @@ below.
 6.2.3 Root table
 ^^^^^^^^^^^^^^^^
 
-The planned schedule shortens the find and keeps one union commit per cycle.
-Once the unions of a step commit behind its pass, their commit cycles stop
-adding to the decode. By the profile a step fills 12.7, 36.2 and 28.7 edges on
-average against passes of 55.8, 119.9 and 166.2 cycles, so one union commit
-per cycle uses at most 0.3 of the pass cycles on average, and the table
-already commits 1.14 to 1.67 finds per pass cycle in which it holds a request.
-Two commits per cycle would only shorten the union tail at a fence. The find,
-in contrast, lies once in the restart chain of every step.
+The planned schedule keeps the root table of section 3.5, with one union
+commit per cycle and the find latency, walker assignment and walk bounds
+unchanged. Once the unions of a step commit behind its pass, their commit
+cycles stop adding to the decode. By the profile a step fills 12.7, 36.2 and
+28.7 edges on average against passes of 55.8, 119.9 and 166.2 cycles, so one
+union commit per cycle uses at most 0.3 of the pass cycles on average, and
+the table already commits 1.14 to 1.67 finds per pass cycle in which it holds
+a request. Two commits per cycle would only shorten the union tail at a
+fence.
 
-A find on a root answers 7 cycles after its acceptance on an idle table. One
-cycle goes to the walker offer, four to the first word, one to the hand-off to
-the side and one to the commit. Each growth port gets a port read, which
-issues the read of operand ``a`` in the acceptance cycle from the lane request
-register, a flop, on any bank that no walker reads in that cycle. The walker
-assignment, which holds the worst paths of ``cq_uf``, is not touched. A port
-read that returns a live root, or a child tagged with the current pass, hands
-its end to the side, and the find answers after 6 cycles. A port read that
-loses its bank is not issued, and one that returns another child gives its
-side a walker that starts from the parent. Commits at the hand-off would save
-one more cycle, but they put the hand-off ports in front of the commit logic
-and are not planned. Finds and unions now mix in the table, so a union at the
-head holds the finds behind it until it commits, which the lane rings cover.
+A port read, which would issue the first read of a find from the lane request
+register in its acceptance cycle, is not planned. Such a read has no walker
+while it is in flight, so it misses a commit that lands on its word before
+the hand-off, and only a walker cursor takes a commit write in place of its
+read. Making it exact would need a side state for the read that watches the
+write slots, an assignment cursor that can return to such a side, a holding
+register per hand-off port and new walk bounds. Its bank arbitration would
+also take the acceptance of the same cycle, which section 3.5 keeps out of
+the assignment logic for timing. Restricting it to finds with no uncommitted
+union ahead would exclude the first finds of a pass, the only finds in the
+restart chain. It would save at most one cycle per pass, and nothing
+replaces it. A find on a root answers 7 cycles after its acceptance on an
+idle table, walkers are offered from the cycle after acceptance, and
+``UF_WAIT_BOUND`` and ``UF_WALK_BOUND`` stay as section 3.5 derives them.
+
+Finds and unions now mix in the table, so a union at the head holds the finds
+behind it until it commits, which the lane rings cover.
 
 6.2.4 Release during peeling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1677,30 +1767,53 @@ head holds the finds behind it until it commits, which the lane rings cover.
 Commit layers are released as they become final. The count of final layers is
 the smaller of the lowest layer of every tree in flight and the stream floor
 less ``R'``, capped at the commit layers, and it reaches the commit layers
-when the stream has ended and no tree is in flight. The lowest layer of a tree
-is the ``lowest_layer`` of its root state, which ``cq_peel`` already reads
-with the find of its starting defect, and no reach is taken off it. ``R'`` is
-the largest ``low_defect - lowest_layer`` of any cluster whose lowest layer
-lies below the commit layers. Growth keeps it as a running maximum over the
-root states of its union and boundary responses and hands it to ``cq_peel`` on
-``cq_edge_if`` (``reach``) beside ``G``. It never exceeds ``R = floor(G/2)``,
-by the argument of Decoding Algorithm section 4.6. Trees are expanded and
-retired in the order they started instead of by the lowest slot index, so the
-trees that hold the count end first.
+when the stream has ended and no tree is in flight. The stream floor is the
+layer of the last defect whose check is complete, and 0 before the first.
+A defect held for a tree slot has not completed its check. The lowest layer of a tree is the
+``lowest_layer`` of its root state, which ``cq_peel`` already reads with the
+find of its starting defect, and no reach is taken off it.
+
+``R'`` is the largest ``low_defect - lowest_layer`` of any cluster whose
+lowest layer lies below the commit layers. Growth keeps it as a running
+maximum over the root states of its union and boundary responses and hands
+it to ``cq_peel`` on ``cq_edge_if`` (``reach``) beside ``G``. It never
+exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section
+4.6. ``low_defect`` is kept by the root table operations as listed below and
+is returned in the root state.
+
+.. list-table:: Lowest defect layer by operation
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Operation
+     - ``low_defect`` of the root after it
+   * - ``UF_DEFECT a``
+     - layer of ``a``
+   * - ``UF_UNION a b``, two clusters
+     - the smaller ``low_defect`` of the two roots
+   * - ``UF_UNION a b``, ``b`` joins
+     - unchanged, as ``b`` is no defect
+   * - ``UF_BOUNDARY``, ``UF_FIND``
+     - unchanged
+
+Trees are still peeled in the order their building ended (section 5). The
+count needs no order among the trees, because it takes the minimum over
+every tree in flight.
 
 A released layer can no longer change for the following reason. The record of
 round ``j`` changes only by a spatial toggle in layer ``j``, which comes from
 a cluster with a vertex in that layer. A finished tree has queued every toggle
 ahead of the marker. A tree in flight has its lowest layer above ``j``. A
 cluster not yet started has its lowest defect at or above the stream floor,
-because defects are taken in ascending order and a cluster starts at its
+because defects are checked in ascending order and a cluster starts at its
 lowest defect, and its lowest layer is at most ``R'`` below that defect.
 Clusters that are not peeled toggle nothing. The slot minimum, which is one
 cycle old, stays safe, because a tree that starts in a cycle has its lowest
 layer at or above its own defect layer less ``R'``, and that defect layer is
 the new stream floor. The highest layer of a tree does not enter the count,
 because rounds leave in order and a tree in flight holds every round from its
-lowest layer up.
+lowest layer up. The engine testbench checks on every test that no toggle of
+layer ``j`` is queued after the count has passed ``j``.
 
 6.2.5 Dispatch
 ^^^^^^^^^^^^^^
@@ -1721,23 +1834,37 @@ first ring read. Two parts can go.
    table and the scrub allow it. The first defect is then taken in the cycle
    after the geometry arrives.
 
+Forming on allocation also lets an epoch closure form when the first slice of
+the new epoch is allocated, and the carries of that closure flip that slice.
+A carry write therefore waits until the loaded count of the ring covers its
+slice, so that it cannot land ahead of the copy. The second change ends the
+lookup window of section 3.6 at the early generation advance, and section 3.6
+will then state that ``req_ready`` is high from the ``done`` of the decode
+being peeled until the support generation advances.
+
 The acceptance of the last round, the formation decision on its flags (final
 readout, epoch) and the first ring read stay. The two changes are estimated at
 about 12 cycles (5 of start and about 7 of copy) from the stage counts of the
-RTL, as the split of the 33 cycles was not measured.
+RTL, as the split of the 33 cycles was not measured. The 5 cycles of start
+are counted in growth by the profile and by ``make latency``, and they are
+saved only when the engine is idle at dispatch.
 
 6.2.6 Estimated figures
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The planned figures below are estimates and were not measured. Each starts
-from a figure of section 6.1 or of ``make latency`` and takes off the savings
-of this section. For the overlap it takes off the bound of section 6.1 for the
-union, scan and check behind the pass, less 8 cycles for the last step. The
-port read saves one cycle per step, with ``G`` from section 6.1, and the
+The planned figures below are estimates and were not measured. Each takes
+savings off a figure of section 6.1 or of ``make latency``, and every saving
+is an upper bound, so every estimate is a best case. For the overlap it takes
+off the bound of section 6.1 for the union, scan and check behind the pass,
+less 8 cycles for the last step, with the restart chain at its best case. The
 collapse lies between the bounds of section 6.1 for ``k`` found by a pass and
-``k`` known ahead. Dispatch saves 12 cycles, and the release change is not
-counted. The falls of the 99.9th percentile are added as if they came from the
-same decodes, which they need not.
+``k`` known ahead. Dispatch saves at most 12 cycles, and the release change is
+not counted. The savings of section 6.1 are per graph, while ``make latency``
+measures both graphs and the record output, so the latency rows assume that
+the slower graph of a window saves the whole bound. The falls of the 99.9th
+percentile are added as if they came from the same decodes, which they need
+not. No median of the commit latency was measured (the 491 of ``make
+latency`` is a sum of part medians), so none is estimated.
 
 .. list-table:: Estimated figures of the planned schedule
    :header-rows: 1
@@ -1745,41 +1872,102 @@ same decodes, which they need not.
 
    * - Figure
      - Measured
-     - Taken off
-     - Estimate
+     - Taken off, at most
+     - Estimate, best case
    * - commit latency at 0.1 %, mean
      - 494
-     - 31.9 + 1.7 + 12
-     - 448
-   * - commit latency at 0.1 %, median (sum of part medians 491)
-     - 491
-     - 31.9 + 1.7 + 12
-     - 445
+     - 31.9 + 12
+     - 450
    * - commit latency at 0.1 %, p99.9
      - 736
-     - 83 + 4 + 12
-     - 637
+     - 83 + 12
+     - 641
    * - decode with random classes, mean
      - 1,775.9
-     - 248.1 + 6.3 + 2.6 to 94.7
-     - 1,427 to 1,519
+     - 248.1 + 2.6 to 94.7
+     - 1,433 to 1,525
    * - decode with random classes, p99.9
      - 4,103
-     - 602 + 14
-     - 3,487
+     - 602
+     - 3,501
    * - decode at 0.3 %, class 0, mean
      - 659.7
-     - 89.1 + 2.0 + 0.0 to 1.8
-     - 567 to 569
+     - 89.1 + 0.0 to 1.8
+     - 569 to 571
 
-The random-class decode then meets its 1,632 cycles with a margin of over 100.
-The latency target of 600 is met only when the release change takes at least
-37 more cycles off the tail. The output of 17 records takes 170 beats from the
-first release, and the first release comes about 50 cycles after peeling
-starts at 0.1 % (97.4 - 51.6 + 4.2 in section 6.1), so the release change can
-take off at most about that much.
+Interface section 5.6 admits a window ``w`` only when, with random classes,
+the longest decode of the sample takes at most ``96*w`` cycles and the mean
+at most ``48*w``, which are 1,632 and 816 cycles at w = 17. The estimated
+mean of 1,433 to 1,525 cycles misses the second limit, and the estimated
+99.9th percentile of 3,501 cycles already misses the first, which the
+longest decode of a sample misses by more. ``SUSTAIN_WINDOW_MIN`` therefore
+stays at the distance, and the table of section 5.6 is derived again by
+``make sustain`` once the schedule is built. The estimated mean is below the
+1,632 cycles (``96*w``) on average against which ``make sustain`` reports at
+d = 17. The estimated
+99.9th percentile is above the one-window stall bound of 3,264 cycles by
+itself, so ``stall_smallest_window_d17`` is expected to stay a known failure.
 
-6.2.7 Review cases
+The latency target of 600 cycles at the 99.9th percentile is met only when
+the release change takes at least 41 more cycles off the tail (641 - 600).
+The 17 records of a window take 170 beats from the first release, which
+comes no earlier than the start of peeling, so the last record leaves at
+least 170 cycles after peeling starts. By ``make latency`` peeling and the
+record output after it take 209 and 181 cycles at the 99.9th percentile and
+115 and 143 at the median, so the release change can take off at most about
+220 cycles at the 99.9th percentile and 88 at the median, as sums of part
+percentiles. How much of this it reaches depends on how early ``R'`` and the
+slot minimum let the first release come, which only ``make latency`` on the
+built RTL shows. In the present design the first release comes at most about
+46 cycles after peeling starts on average at 0.1 % (97.4 - 51.6 in section
+6.1), as ``final_layers`` reaches the commit layers before ``done`` (section
+3.8).
+
+6.2.7 Amendments to the algorithm
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The planned schedule changes internal rules of Decoding Algorithm section 3.4
+and the release count of section 4.6. No record depends on them, and the
+reference model keeps single steps and its own order. The amendments listed
+below are made in that document when the RTL is built.
+
+.. list-table:: Amendments to Decoding Algorithm
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Section
+     - Present rule
+     - Amended rule
+   * - 3.4
+     - The vertices that remain are pushed back in pop order, and joined
+       vertices follow in the order of their fusion events.
+     - Survivors and joined vertices of a step are pushed in the order they
+       leave their collectors, survivors first within a cycle, and the
+       vertices of step ``s`` ahead of those of step ``s+1``.
+   * - 3.4
+     - An edge grown from both ends in one cycle receives two half-steps.
+     - In a pass of ``k`` steps every token adds ``k`` half-steps, so an
+       edge grown from both ends receives ``k`` from each, and the token
+       that fills it records the fusion.
+   * - 3.4
+     - Every find halves the path it walks.
+     - A find halves the path it walks up to its end. A growth find ends at a
+       live root or at a child tagged with its pass, a halving write that
+       would skip a word tagged with the pass of its request is dropped, and
+       a halving write may be dropped on a busy bank.
+   * - 3.4
+     - After a drop, a recovery scan of the remaining vertices records again
+       every edge that became full in the step.
+     - The scan takes every vertex pushed in the step before it starts,
+       joined vertices included, and records again every edge of them that
+       became full in the step.
+   * - 4.6
+     - Every layer below ``M - R`` is final.
+     - The count of final layers is the smaller of the lowest layer of every
+       tree in flight and the stream floor less ``R'``, capped at ``c``, with
+       ``R' <= R``. No toggle of layer ``j`` follows the count past ``j``.
+
+6.2.8 Review cases
 ^^^^^^^^^^^^^^^^^^
 
 The cases below must be worked through with the RTL and the checker, and each
@@ -1793,11 +1981,23 @@ one is given with its expected behaviour.
      - Expected behaviour
    * - union in pass ``s`` that makes an active cluster even while its
        vertices are still to be popped
-     - A union of two odd clusters tags the surviving root, or the child word
-       of the linked root, with ``s`` and ``start_active`` 1. Later finds of
-       pass ``s`` stop there and report active, so every vertex of the cluster
-       grows in step ``s``. The response gives ``active_delta`` -2, and the
-       finds of pass ``s+1`` pass the tag and report the cluster inactive.
+     - A union of two odd clusters tags both words of its commit with ``s``,
+       each with ``start_active`` 1, the start-of-step activity of its own
+       cluster. Later finds of pass ``s`` stop at the first of them they meet
+       and report active, so every vertex of the cluster grows in step
+       ``s``. The response gives ``active_delta`` -2, and the finds of pass
+       ``s+1`` pass the tags and report the cluster inactive.
+   * - growth find of pass ``s`` accepted one cycle after a union that links
+       its root
+     - The find of ``x`` ends at root ``r`` before the union commits. The
+       union writes ``r`` as a child tagged ``s``, and the side stays at
+       ``r`` with its ``start_active``, in both link directions and for an
+       active or an inactive cluster of ``x``.
+   * - union tail at the fence
+     - A step ends with four or more unions, the last on a singleton root
+       that is popped first in pass ``s+1``. The find of that root is walked
+       by a walker, takes the commit of the union, and reports the cluster
+       after the step.
    * - collapsed pass with classes 0 to 3, a dead edge and an edge grown from
        both ends
      - After a step without an active root in its responses, ``k`` is the
@@ -1809,18 +2009,21 @@ one is given with its expected behaviour.
        only that token records the fusion. ``G`` rises by 3, and the model, in
        single steps, gives the same full edges and records.
    * - fusion store overflow in a collapsed pass
-     - The fence stays closed, the store drains, and the scan reads every
-       vertex pushed back in the step and records again the edges whose
-       ``full_step`` equals the step count after the rise. The duplicates
-       change nothing, and the next pass starts with ``k = 1`` if any response
-       of the step reported an active root.
+     - The fence stays closed, the store drains beside the scan, and the scan
+       reads every vertex pushed in the step and records again the edges
+       whose ``full_step`` equals the step count after the rise. Pass
+       ``s+1`` pops exactly the vertices the scan pushed back and the joined
+       vertices after them. The duplicates change nothing, and the next pass
+       starts with ``k = 1`` if any response of the step reported an active
+       root.
    * - tree released early beside a tree in flight that reaches the same layer
      - A tree with lowest layer 3 ends while a tree with lowest layer 2 is
        still in flight. The count stays at 2 although the first tree toggled
        layer 3, and rises past 2 only when the second tree has queued its last
        toggle. When the decode also holds a cluster with its lowest defect in
        layer 4 and its lowest layer 1, ``R'`` is at least 3, so the count
-       stays at 1 or below until that tree starts and at 1 until it ends.
+       stays at 1 or below until that tree starts and at most 1 until it
+       ends.
    * - activation round accepted during such a decode
      - The decode keeps the bank index and geometry it was dispatched with.
        The activation changes only rounds from that round on, and the old

@@ -274,3 +274,147 @@ bound into every ``cq_uf``.
      - minor
      - The cursor is an offset from the head, from 0 to the table size.
      - ``cursor_in_table``, ``cursor_before_waiting``
+
+5 Planned Growth Schedule
+-------------------------
+
+The planned growth and release schedule was reviewed against the
+specification and the architecture before any of its RTL was written. The
+faults and gaps below were shown with a failing case, and each fix is made in
+architecture section 6.2. The tests in the last column are planned and not
+yet built.
+
+.. list-table:: Planned growth schedule review
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - 26
+     - A port read issued at the acceptance of a find has no walker, so a
+       commit that lands on its word before the hand-off is lost. At a fence
+       the find of root ``x`` in pass ``s+1`` samples its word before the
+       union of step ``s`` that links it commits, reports the cluster active
+       although it became even, and ``x`` grows in step ``s+1``.
+     - critical
+     - The port read is dropped. Every find is walked by a walker, which
+       takes commit writes in place of its reads, and a tag is always
+       compared with the pass carried by the request.
+     - ``uf_union_behind_find`` (a union committing 1 to 3 cycles after a
+       find of its root was accepted, a second union on that root behind
+       it), ``engine_fence_union_tail``, ``uf_serial`` with pass tags
+   * - 27
+     - A growth find that has ended at root ``r`` sees a union of its own
+       step link ``r`` under ``R`` and moves to ``R``, as finished sides do.
+       It reports the start activity of the cluster of ``R``, so an active
+       cluster does not grow, or an inactive one grows.
+     - critical
+     - A finished growth-find side that sees its end written as a child
+       tagged with its pass stays there and takes ``start_active``. Growth
+       finds join a commit group once they reach their end, and their root
+       state fields are undefined at a tagged child.
+     - ``uf_find_after_link`` (both link directions, both activity orders),
+       ``engine_late_pop_link`` with the union and the late pop on
+       different lanes
+   * - 28
+     - A side with a port read in flight is in no side state. Four cycles
+       later it waits behind the assignment cursor, which moves only forward,
+       an end that loses its hand-off port has no walker to hold it, and the
+       walk bounds assume walks start after acceptance.
+     - major
+     - Settled by dropping the port read. Walker assignment, hand-off and
+       ``UF_WAIT_BOUND`` and ``UF_WALK_BOUND`` stay as in section 3.5.
+     - ``wait_bounded`` and ``head_walk_bounded`` on every root table and
+       engine test, ``uf_walk_at_acceptance``
+   * - 29
+     - On an overflow the recovery scan re-pushes the vertices of step
+       ``s``, which counted as pushes of step ``s`` would let pass ``s+1``
+       take about twice its vertices. When the last response comes before
+       the scan events, the step count rises first and the scan misses
+       every dropped fill.
+     - major
+     - The last response of a step counts only once the overflow flag is
+       clear and the scan requests have answered. The take limit restarts
+       with the scan, pre-popping waits for its last vertex, and the scan
+       credit still applies.
+     - ``engine_overflow_overlap`` in a reduced ``EVENT_DEPTH`` build, in a
+       plain and a k = 3 step, with pops per pass asserted equal to the
+       vertices queued for it
+   * - 30
+     - The random-class estimate was compared with the 1,632 cycles of the
+       average target only. Interface section 5.6 also needs a mean of at
+       most 816 and a longest decode of at most 1,632 cycles at w = 17, and
+       the estimated p99.9 of 3,501 exceeds the stall bound of 3,264.
+     - major
+     - Both limits are compared. ``SUSTAIN_WINDOW_MIN`` stays at ``d``, and
+       ``stall_smallest_window_d17`` is expected to stay a known failure.
+     - ``make sustain``, ``stall_smallest_window_d17`` on the built RTL
+   * - 31
+     - The median row was a sum of part medians, per-graph savings were
+       taken off two-graph latency figures, and the first release was put
+       at 97.4 - 51.6 + 4.2 cycles, although ``final_layers`` completes
+       before ``done``. The release headroom came from means.
+     - minor
+     - Savings are labelled upper bounds and estimates best cases, the
+       median row is removed, the first release is put at about 46 cycles
+       or earlier, and the headroom comes from part percentiles.
+     - ``make latency`` and ``make profile`` on the built RTL
+   * - 32
+     - Nothing bounded the passes of a decode. At 256 passes or more a stale
+       child tagged ``s - 256`` would stop a find with old activity, and the
+       number of the first pass was not given.
+     - minor
+     - ``G_MAX = 4*(d-1)`` (64 at d = 17) with its argument, the first pass
+       is 1, and the checker asserts ``passes <= G <= G_MAX``.
+     - ``engine_pass_count_d17`` (one central defect, every class 3, closed
+       top)
+   * - 33
+     - The schedule breaks rules of algorithm section 3.4 (push order,
+       half-steps per token, halving on every find, scan range) and the
+       release count of section 4.6.
+     - minor
+     - The amendments are listed in section 6.2.7 and made with the RTL.
+       Release is checked as no toggle of layer ``j`` after the count has
+       passed ``j``.
+     - release assertion in the engine testbench on every engine test
+   * - 34
+     - The stream floor did not cover a defect held for a tree slot, the
+       table operations did not say how ``low_defect`` is set or merged,
+       and trees retired in start order contradicted section 5. A review
+       case gave a count of 1 where at most 1 holds.
+     - minor
+     - The floor is the layer of the last defect whose check is complete,
+       ``low_defect`` rules are tabled, peeling order stays as in section 5,
+       and the case is corrected.
+     - ``engine_release_reach`` (review case of a tree beside a tree in
+       flight) with the release assertion
+   * - 35
+     - ``m`` was called the minimum over the edges, which fails for an edge
+       filled by its second token, the reset value of ``m`` was not given,
+       and a review case tagged only one word of a linking union.
+     - minor
+     - ``m`` is at most the minimum over the open edges and starts each
+       pass at 8, and both words of a link are tagged.
+     - ``engine_collapse_classes`` (review case of classes 0 to 3) with an
+       assertion of no fill in the first ``k-1`` steps
+   * - 36
+     - A closure formed on allocation can carry into the first slice of the
+       new epoch while its pool copy is still landing, safe only by timing.
+       The lookup window of section 3.6 ends earlier with the early
+       generation advance.
+     - minor
+     - A carry write waits for the loaded count of its slice, and section
+       3.6 is amended with the RTL.
+     - ``reconfig_closure_carry_d5`` with a delayed pool copy, checker
+       assertion that no unit reads a bank after it unlocks
+   * - 37
+     - A vertex that two clusters grow into in one step is recorded twice by
+       the scan, not once, and the union order differs when an overflow
+       falls in one schedule and not the other.
+     - minor
+     - The text states both. The repeated unions change nothing, and no
+       record depends on the union order.
+     - ``engine_overflow_overlap`` with a vertex joined twice
