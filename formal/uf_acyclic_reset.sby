@@ -12,6 +12,7 @@ bmc: depth 29
 cover: mode cover
 cover: depth 28
 vcd_sim on
+cover: vcd off
 timeout 600
 
 [engines]

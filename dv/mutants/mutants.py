@@ -72,7 +72,7 @@ PROOF_UNITS = {
 # whose driver the mutant changes must not be a cut point, or eqy reports the
 # difference there even when no output sees it.
 #
-# m46 reads one entry past a packed array. That read returns x, and an if
+# m46 and m71 read one entry past a packed array. That read returns x, and an if
 # whose condition is x takes its else branch, as a zero does. The proof holds
 # for that reading, not for a synthesis tool free to pick any value.
 #
@@ -92,6 +92,8 @@ PROOFS = {
                    "cq_sram_2p"], [], False),
     "m60": ("peel_marks", [], [], False),
     "m46": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
+                   "cq_uf_commit"], [], True),
+    "m71": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
                    "cq_uf_commit"], [], True),
 }
 
