@@ -279,6 +279,13 @@ model's engine for its frame toggles, carries and number of growth steps.
    * - ``engine_open_top_w1``
      - A lone defect that reaches the open top of a normal window of one
        round.
+   * - ``engine_reverse_held``
+     - Closed windows of 17 layers at d = 17 with 30 lone defects two edges
+       in from a boundary, far more clusters than peel slots, and the
+       correction port ready in 5 % to 30 % of the cycles. The reverse pass
+       of a tree then issues with gaps in which later trees are expanded,
+       and a parity that waits for its parent must survive the visit list
+       reads of those expansions.
 
 2.3 Root table tests
 ~~~~~~~~~~~~~~~~~~~~
