@@ -261,6 +261,13 @@ model's engine for its frame toggles, carries and number of growth steps.
        defects offered when ``init_done`` rises. It must be done within
        1,230 cycles of reset (the support table sweep) plus the cycles of
        the same window decoded again.
+   * - ``engine_reverse_held``
+     - Closed windows of 17 layers at d = 17 with 30 lone defects two edges
+       in from a boundary, far more clusters than peel slots, and the
+       correction port ready in 5 % to 30 % of the cycles. The reverse pass
+       of a tree then issues with gaps in which later trees are expanded,
+       and a parity that waits for its parent must survive the visit list
+       reads of those expansions.
    * - ``engine_random_d3``, ``_d5``, ``_d9``, ``_d17``
      - Random windows at each distance.
    * - ``engine_dead``
@@ -279,13 +286,6 @@ model's engine for its frame toggles, carries and number of growth steps.
    * - ``engine_open_top_w1``
      - A lone defect that reaches the open top of a normal window of one
        round.
-   * - ``engine_reverse_held``
-     - Closed windows of 17 layers at d = 17 with 30 lone defects two edges
-       in from a boundary, far more clusters than peel slots, and the
-       correction port ready in 5 % to 30 % of the cycles. The reverse pass
-       of a tree then issues with gaps in which later trees are expanded,
-       and a parity that waits for its parent must survive the visit list
-       reads of those expansions.
 
 2.3 Root table tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -1405,6 +1405,7 @@ void cq_profile_cycle(int graph, int grow_state, int pass_issuing, int fills, in
 // patterns then differ from those of a run of every test.
 const std::vector<std::pair<std::string, std::string>> TEST_PARTS = {
     {"engine_first_decode_d17",      "random"},
+    {"engine_reverse_held",          "directed"},
     {"engine_random_d3",             "random"},
     {"engine_random_d5",             "random"},
     {"engine_random_d9",             "random"},
@@ -1422,7 +1423,6 @@ const std::vector<std::pair<std::string, std::string>> TEST_PARTS = {
     {"engine_neighbor_same_group",   "directed"},
     {"engine_lane_order",            "directed"},
     {"engine_fusion_overflow",       "directed"},
-    {"engine_reverse_held",          "directed"},
     {"engine_noise_d17_0p1",         "noise"},
     {"engine_noise_d17_0p3",         "noise"},
     {"engine_sustained_range",       "noise"},
@@ -1579,6 +1579,49 @@ int main(int argc, char** argv) {
     } else if (tally.failures > 0) {
       verdict("engine_first_decode_d17", tally);
     }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Reverse pass held by the correction port
+  // ---------------------------------------------------------------------------
+  // Lone defects two edges in from a boundary make more clusters than there
+  // are peel slots, each a tree rooted at its anchor with the path to the
+  // defect odd, and the correction port is seldom ready. The output FIFO then
+  // stays full, so the reverse pass issues with gaps, and a tree that takes a
+  // freed slot is expanded in those gaps while the parity of a vertex waits
+  // for its parent. A parity lost there changes the corrections from its
+  // parent up to the anchor edge, which the records show, while a lost
+  // parity in an even cluster would stop the run at the root check of the
+  // checker instead. The test draws the ready stream from a seed of its own
+  // and puts the bench stream back afterwards, so that it sees the same
+  // stream in any part and the later tests see the stream they would see
+  // without it. It runs ahead of the random windows, which can stop a
+  // mutant run at an assertion before a later test is reached.
+  if (wanted("engine_reverse_held")) {
+    Tally tally;
+    std::mt19937_64 saved = bench.rng;
+    bench.rng.seed(61);
+    for (int graph = 0; graph < 2; graph++)
+      for (double ready : {0.05, 0.1, 0.2, 0.3}) {
+        Decode decode = directed("reverse held", graph, 17, 17, closed_window(17, 17));
+        uniform_classes(decode.bank, 0, 3);
+        for (int layer : {2, 5, 8, 11, 14})
+          for (int inside : {3, 14})
+            for (int along : {1, 9, 17}) {
+              // X boundaries are columns, Z boundaries rows
+              int i = graph == 0 ? along : inside;
+              int j = graph == 0 ? inside : along;
+              if (((i + j + graph) & 1) != 0) {
+                if (graph == 0) i += i < 17 ? 1 : -1;
+                else j += j < 17 ? 1 : -1;
+              }
+              if (plaquette_exists(graph, 17, i, j)) decode.defects.push_back(vertex_at(graph, layer, i, j));
+            }
+        decode.ready = ready;
+        check(bench, decode, tally);
+      }
+    bench.rng = saved;
+    verdict("engine_reverse_held", tally);
   }
 
   std::mt19937_64 rng(21);
@@ -1996,48 +2039,6 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(seen.cycles));
     }
     verdict("engine_fusion_overflow", tally);
-  }
-
-  // ---------------------------------------------------------------------------
-  // Reverse pass held by the correction port
-  // ---------------------------------------------------------------------------
-  // Lone defects two edges in from a boundary make more clusters than there
-  // are peel slots, each a tree rooted at its anchor with the path to the
-  // defect odd, and the correction port is seldom ready. The output FIFO then
-  // stays full, so the reverse pass issues with gaps, and a tree that takes a
-  // freed slot is expanded in those gaps while the parity of a vertex waits
-  // for its parent. A parity lost there changes the corrections from its
-  // parent up to the anchor edge, which the records show, while a lost
-  // parity in an even cluster would stop the run at the root check of the
-  // checker instead. The test draws the ready stream from a seed of its own
-  // and puts the bench stream back afterwards, so that it sees the same
-  // stream in any part and the later tests see the stream they would see
-  // without it.
-  if (wanted("engine_reverse_held")) {
-    Tally tally;
-    std::mt19937_64 saved = bench.rng;
-    bench.rng.seed(61);
-    for (int graph = 0; graph < 2; graph++)
-      for (double ready : {0.05, 0.1, 0.2, 0.3}) {
-        Decode decode = directed("reverse held", graph, 17, 17, closed_window(17, 17));
-        uniform_classes(decode.bank, 0, 3);
-        for (int layer : {2, 5, 8, 11, 14})
-          for (int inside : {3, 14})
-            for (int along : {1, 9, 17}) {
-              // X boundaries are columns, Z boundaries rows
-              int i = graph == 0 ? along : inside;
-              int j = graph == 0 ? inside : along;
-              if (((i + j + graph) & 1) != 0) {
-                if (graph == 0) i += i < 17 ? 1 : -1;
-                else j += j < 17 ? 1 : -1;
-              }
-              if (plaquette_exists(graph, 17, i, j)) decode.defects.push_back(vertex_at(graph, layer, i, j));
-            }
-        decode.ready = ready;
-        check(bench, decode, tally);
-      }
-    bench.rng = saved;
-    verdict("engine_reverse_held", tally);
   }
 
   // ---------------------------------------------------------------------------
