@@ -791,7 +791,8 @@ in a check that finds no active cluster.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures in this section describe the schedule before its rework. They
-were measured by ``make profile`` (``dv/unit/engine``) on normal windows at
+were measured by ``make profile`` (``dv/unit/engine``) on this revision,
+except for the comparisons with earlier root tables, on normal windows at
 d = 17 and w = 17 (34 layers, 17 commit layers) with phenomenological
 noise, and every decode was checked against the model. A probe bound into
 the testbench records the states of ``cq_grow``, ``cq_uf`` and ``cq_peel``
@@ -820,26 +821,26 @@ while the lanes and collectors still work.
      - random mean
      - random p99.9
    * - decode
-     - 272.5
-     - 493
-     - 659.7
-     - 1,062
-     - 1,775.9
-     - 4,103
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,809.5
+     - 4,211
    * - growth
-     - 175.1
-     - 347
-     - 434.5
-     - 762
-     - 1,402.2
-     - 3,582
+     - 178.8
+     - 355
+     - 440.5
+     - 777
+     - 1,431.0
+     - 3,678
    * - peeling, to peel done
-     - 97.4
-     - 194
-     - 225.2
-     - 397
-     - 373.7
-     - 719
+     - 100.4
+     - 193
+     - 238.9
+     - 412
+     - 378.5
+     - 730
    * - growth steps ``G``
      - 1.7
      - 4
@@ -855,33 +856,33 @@ while the lanes and collectors still work.
      - 83.1
      - 120
    * - pass, popping
-     - 13.4
-     - 68
-     - 142.2
-     - 297
-     - 750.3
-     - 2,171
+     - 13.5
+     - 70
+     - 145.0
+     - 305
+     - 769.3
+     - 2,246
    * - pass, after the last pop
-     - 83.8
-     - 175
-     - 102.4
-     - 200
-     - 303.7
-     - 692
+     - 85.8
+     - 180
+     - 103.7
+     - 204
+     - 307.5
+     - 700
    * - union state
      - 11.5
-     - 29
-     - 40.8
-     - 121
-     - 133.4
-     - 330
+     - 31
+     - 42.2
+     - 124
+     - 135.5
+     - 334
    * - check state
-     - 32.4
-     - 73
-     - 60.3
-     - 105
-     - 126.7
-     - 284
+     - 34.2
+     - 72
+     - 60.9
+     - 106
+     - 130.5
+     - 293
    * - union and check, commit
      - 22.1
      - 60
@@ -890,12 +891,12 @@ while the lanes and collectors still work.
      - 182.2
      - 437
    * - union and check, head walking
-     - 7.3
-     - 18
-     - 10.6
-     - 30
-     - 34.2
-     - 87
+     - 9.0
+     - 21
+     - 12.6
+     - 34
+     - 40.1
+     - 101
    * - union and check, table empty
      - 10.5
      - 20
@@ -904,30 +905,30 @@ while the lanes and collectors still work.
      - 35.7
      - 76
    * - peel defect intake
-     - 75.9
-     - 143
-     - 217.5
-     - 392
-     - 322.3
-     - 562
+     - 81.8
+     - 150
+     - 232.4
+     - 407
+     - 336.2
+     - 611
    * - last tree end to last release
-     - 4.2
+     - 4.3
      - 5
      - 4.9
      - 5
-     - 4.1
+     - 4.3
      - 5
    * - first release to last release
-     - 51.6
-     - 157
-     - 129.9
-     - 287
-     - 191.2
-     - 539
+     - 52.9
+     - 166
+     - 133.3
+     - 288
+     - 196.0
+     - 540
 
 The recovery scan never ran, and a commit was held by a bank conflict in
 at most 4.0 cycles per decode on average. Growth also holds 5 to 6 cycles of
-start and one done cycle per decode. On average 11.0, 13.3 and 8.8 of the
+start and one done cycle per decode. On average 11.2, 13.6 and 8.9 of the
 17 commit layers are released when the last tree of a decode ends.
 
 The cycles per growth step are listed below. The lanes take up to eight
@@ -949,32 +950,32 @@ cycle, so the commit cycles of a step equal its fills.
      - random worst
    * - pass, popping
      - 7.7
-     - 45
-     - 69.7
-     - 167
-     - 118.3
-     - 284
+     - 46
+     - 71.1
+     - 169
+     - 121.3
+     - 293
    * - pass, after the last pop
-     - 48.1
-     - 90
-     - 50.2
+     - 49.2
+     - 91
+     - 50.8
      - 79
-     - 47.9
+     - 48.5
      - 83
    * - union state
      - 6.6
-     - 28
-     - 20.0
-     - 80
-     - 21.0
-     - 114
+     - 29
+     - 20.7
+     - 81
+     - 21.4
+     - 115
    * - check state
-     - 16.3
-     - 37
-     - 27.6
+     - 17.3
+     - 35
+     - 27.9
      - 38
-     - 19.3
-     - 45
+     - 19.9
+     - 42
    * - union and check, commit
      - 12.7
      - 48
@@ -983,12 +984,12 @@ cycle, so the commit cycles of a step equal its fills.
      - 28.7
      - 129
    * - union and check, head walking
-     - 4.2
-     - 11
      - 5.2
      - 12
-     - 5.4
-     - 16
+     - 6.2
+     - 13
+     - 6.3
+     - 17
 
 A step in which no edge fills repeats the step before it, so a run of
 such steps is what a collapsed k-step pass would remove. They are rare.
@@ -1015,11 +1016,13 @@ busy. The steps without a fill are listed below.
    * - pass cycles in such steps, share of all pass cycles
      - 0.1 %
      - 0.7 %
-     - 8.9 %
+     - 9.0 %
 
 The root table occupancy in the cycles of growth (load to the last check)
 is listed below. Every lane holds at most eight requests, so growth never
-has more than 32 in the table, and no lane was ever held by a full table.
+has more than 32 in the table. The table opens its ports while it holds at
+most ``UF_ENTRIES - 5`` requests, so a lane was held by a full table in
+20, 220 and 2,364 cycles.
 
 .. list-table:: Root table entries per cycle of growth (make profile)
    :header-rows: 1
@@ -1030,66 +1033,65 @@ has more than 32 in the table, and no lane was ever held by a full table.
      - 0.3 %
      - random
    * - 0
-     - 48.7 %
-     - 26.1 %
-     - 20.2 %
+     - 47.4 %
+     - 23.4 %
+     - 18.5 %
    * - 1 to 4
-     - 26.3 %
-     - 41.3 %
-     - 24.7 %
+     - 26.0 %
+     - 42.2 %
+     - 23.6 %
    * - 5 to 8
-     - 7.9 %
-     - 5.9 %
-     - 14.0 %
+     - 8.0 %
+     - 6.6 %
+     - 14.3 %
    * - 9 to 16
-     - 10.9 %
-     - 10.6 %
-     - 20.4 %
+     - 11.2 %
+     - 10.7 %
+     - 21.2 %
    * - 17 to 24
-     - 5.0 %
-     - 8.5 %
-     - 11.1 %
+     - 5.5 %
+     - 8.7 %
+     - 12.0 %
    * - 25 to 32
-     - 1.2 %
-     - 7.7 %
-     - 9.6 %
+     - 1.8 %
+     - 8.6 %
+     - 10.3 %
    * - 33 to 64
      - 0
      - 0
      - 0
    * - mean
-     - 3.70
-     - 6.56
-     - 9.19
+     - 4.03
+     - 6.99
+     - 9.71
    * - p99.9
      - 31
      - 31
-     - 32
+     - 31
    * - maximum
      - 31
-     - 32
-     - 32
+     - 31
+     - 31
    * - finds per pass cycle
-     - 0.51
-     - 0.70
-     - 0.89
+     - 0.50
+     - 0.68
+     - 0.87
    * - cycles from acceptance to commit of a find in a pass
-     - 7.3
-     - 7.7
-     - 9.5
+     - 8.3
+     - 8.6
+     - 10.5
    * - commits per union or check cycle
-     - 0.55
-     - 0.76
-     - 0.71
+     - 0.53
+     - 0.74
+     - 0.69
 
-These figures were measured with a table of 64 requests at
-``MAX_DISTANCE`` 17, which opens its ports while it holds at most
-``UF_ENTRIES - 5``. Growth used at most 32 entries, so the upper half of
-the table was never needed, and the present table holds 32. A table of 32
-entries holds the lanes in cycles with more than 27 requests, which were 0.55 %,
-2.6 % and 3.5 % of the growth cycles. A copy of the design with 32
-entries was run with the bench of ``make profile`` on the same windows, and
-the results are listed below.
+Before the walker pool the table held 64 requests at ``MAX_DISTANCE`` 17.
+Growth used at most 32 of them, so the upper half of the table was never
+needed, and the present table holds 32. With 64 entries, growth held more
+than 27 requests in 0.55 %, 2.6 % and 3.5 % of its cycles, in which a
+table of 32 entries holds the lanes. A copy of that design with 32 entries
+was run with the bench of ``make profile`` on the same windows, and the
+results are listed below.
 
 .. list-table:: Root table of 32 entries against 64 (make profile bench)
    :header-rows: 1
@@ -1114,19 +1116,20 @@ the results are listed below.
 With 32 entries the lanes were held in 148 and 717 cycles of these runs,
 and a decode took 0.1 cycle more on average with random classes. The
 throughput of the present engine therefore needs 32 entries. A table of 16
-would hold the lanes above 11 requests, in 13.5 %, 23.8 % and 35.5 % of the
+would hold the lanes above 11 requests, in 14.9 %, 24.9 % and 37.8 % of the
 growth cycles, and was not measured. The table size must be a power of two,
 because the head and tail of the table wrap at ``UF_ENTRIES``.
 
-The table does not limit the find rate of a pass. It commits 1.67, 1.14
-and 1.16 finds per pass cycle in which it holds a request, and the lanes
+The table does not limit the find rate of a pass. It commits 1.55, 1.04
+and 1.10 finds per pass cycle in which it holds a request, and the lanes
 offer fewer because each of them sends the edge tokens of its vertex to the
 support table one per cycle.
 
 The walkers of the root table with two walkers per entry are counted below
 in every cycle of growth (load to the last check) and of peeling (growth
-done to peel done), pooled over the decodes of each condition of the same
-``make profile`` runs (2,000, 500 and 500 windows). A walk is in progress
+done to peel done), pooled over the decodes of each condition of the
+``make profile`` runs on that table (2,000, 500 and 500 windows). A walk
+is in progress
 in ``WALK_READ`` or ``WALK_WAIT`` and finished in ``WALK_DONE`` until its
 request commits.
 
@@ -1292,8 +1295,9 @@ phase, and peeling never more than 8, the depth of the find queue of
 would cover the p99.9 of every condition.
 
 The present pool has 24 walkers, so the sides of the busiest union phases
-wait for one. The same ``make profile`` runs on the pool are compared below
-with the table of two walkers per entry.
+wait for one. ``make profile`` runs on the pool, made while a request was
+still offered walkers in its acceptance cycle, are compared below with the
+table of two walkers per entry.
 
 .. list-table:: Walker pool of 24 against two walkers per entry (make profile)
    :header-rows: 1
@@ -1359,6 +1363,13 @@ with the table of two walkers per entry.
 The decode cycles change by at most 0.1 cycle in the mean and one cycle at
 the 99.9th percentile. No side waited during peeling.
 
+The present table offers walkers from the cycle after acceptance. This
+raises the mean decode by 6.7, 19.7 and 33.5 cycles over the pool column
+above, to the figures of the table of cycles per decode. A side now waits
+in its acceptance cycle, and one side waits in 44 % to 57 % of the
+peeling cycles. In growth 0.64, 1.37 and 1.22 sides wait on average, and
+at most 28, 35 and 34.
+
 The cycles that each planned change could save are estimated below from
 the same decodes, per decode, as a bound. A collapsed pass removes every
 step without a fill when k is known ahead, or every such step but the
@@ -1381,33 +1392,33 @@ the last release. The savings overlap, so they do not add up.
      - random mean
      - random p99.9
    * - none (decode cycles)
-     - 272.5
-     - 493
-     - 659.7
-     - 1,062
-     - 1,775.9
-     - 4,103
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,809.5
+     - 4,211
    * - collapsed pass, k known ahead
      - 0.1
-     - 28
+     - 25
      - 1.8
      - 0
-     - 94.7
+     - 98.2
      - 0
    * - collapsed pass, k found by a pass
      - 0.0
      - 0
      - 0.0
      - 0
-     - 2.6
+     - 2.7
      - 0
    * - union, scan and check behind the pass
-     - 39.9
-     - 91
-     - 97.1
-     - 182
-     - 256.1
-     - 610
+     - 41.6
+     - 93
+     - 99.1
+     - 186
+     - 262.0
+     - 623
    * - two commits per cycle
      - 10.8
      - 32
@@ -1416,23 +1427,23 @@ the last release. The savings overlap, so they do not add up.
      - 89.6
      - 215
    * - finds ready at the head
-     - 7.3
-     - 18
-     - 10.6
-     - 26
-     - 34.2
-     - 82
+     - 9.0
+     - 21
+     - 12.6
+     - 30
+     - 40.1
+     - 95
    * - release with the last tree
-     - 4.2
+     - 4.3
      - 4
      - 4.9
      - 4
-     - 4.1
+     - 4.3
      - 4
 
 The p99.9 column gives the fall of the 99.9th percentile of the decode
-cycles. The pass is the largest part of every decode, 36 % at 0.1 % and 59 %
-with random classes, and the cycles after the last pop (about 48 per step
+cycles. The pass is the largest part of every decode, 36 % at 0.1 % and 60 %
+with random classes, and the cycles after the last pop (about 49 per step
 at every noise level) are its pipeline drain. Apart from the collapsed
 pass, no planned change shortens the popping part of a pass.
 
@@ -1441,7 +1452,10 @@ pass, no planned change shortens the popping part of a pass.
 
 This section gives the planned schedule of the engine, which is not yet built.
 The rest of this document describes the built design, and the figures of
-section 6.1 were measured on it. In the planned schedule a growth step is one
+section 6.1 were measured on it. The figures that this section takes from
+section 6.1 and from ``make latency``, and the estimates drawn from them, date
+from before the root table offered walkers from the cycle after acceptance and
+were not derived again. In the planned schedule a growth step is one
 pass whose unions commit behind its fills. The next pass starts at a step
 fence about 20 cycles after the last token of the pass before, a pass may
 apply several steps at once, and peeling releases commit layers against the

@@ -490,67 +490,67 @@ the table shows the window ``d - 1`` for each.
      - 96*(d - 1)
      - Class 0 down to
    * - 3
-     - 59
-     - 372
+     - 60
+     - 383
      - 288
-     - 39
-     - 452
+     - 40
+     - 466
      - 192
      - 3
    * - 5
-     - 148
-     - 576
+     - 152
+     - 590
      - 480
-     - 128
-     - 492
+     - 132
+     - 505
      - 384
      - 3
    * - 7
-     - 269
-     - 1,009
+     - 278
+     - 1,029
      - 672
-     - 243
-     - 834
+     - 251
+     - 848
      - 576
      - 3
    * - 9
-     - 413
-     - 1,004
+     - 426
+     - 1,027
      - 864
-     - 393
-     - 1,048
+     - 405
+     - 1,069
      - 768
-     - 3
+     - 5
    * - 11
-     - 557
+     - 578
+     - 1,085
      - 1,056
-     - 1,056
-     - 544
-     - 1,110
+     - 561
+     - 1,150
      - 960
-     - 4
+     - 6
    * - 13
-     - 873
-     - 1,637
+     - 906
+     - 1,725
      - 1,248
-     - 798
-     - 1,579
+     - 827
+     - 1,642
      - 1,152
      - 6
    * - 15
-     - 1,131
-     - 2,031
+     - 1,173
+     - 2,097
      - 1,440
-     - 1,136
-     - 2,076
+     - 1,177
+     - 2,147
      - 1,344
      - 5
    * - 17
-     - 1,768
-     - 2,720
+     - 1,833
+     - 2,869
      - 1,632
-     - 1,687
-     - 2,868
+     - 1,751
+     - 2,979
      - 1,536
      - 12
 
