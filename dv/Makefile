@@ -11,6 +11,8 @@ RESULTS     := $(BUILD_D5)/results
 MODEL_DIR   := $(BUILD_D5)/model
 MODEL_LIB   := $(MODEL_DIR)/libcqmodel.a
 
+include $(ROOT)/dv/ccache.mk
+
 TB_DIR     := $(ROOT)/dv/tb
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
@@ -31,9 +33,13 @@ KNOWN := $(ROOT)/dv/tests/known_failures.txt
 
 # Lint has its own target, so warnings are printed here but do not stop the
 # testbench build.
+#
+# Verilator would join its C++ files into one file per compile job. They are
+# kept apart, so that a change in one place misses the compiler cache in
+# one file only.
 VFLAGS := --cc --top-module cq_top \
           --assert --x-initial unique --x-assign unique \
-          -O3 -j 2 -Wall -Wno-fatal
+          -O3 -j 2 --output-groups 0 -Wall -Wno-fatal
 
 CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
 

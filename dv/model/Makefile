@@ -7,6 +7,8 @@ BUILD    := $(ROOT)/build/model
 CXX      ?= g++
 CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra -g
 
+include $(ROOT)/dv/ccache.mk
+
 SOURCES  := cq_geometry.cpp cq_engine.cpp cq_model.cpp
 OBJECTS  := $(SOURCES:%.cpp=$(BUILD)/%.o)
 LIBRARY  := $(BUILD)/libcqmodel.a
@@ -20,7 +22,7 @@ lib: $(LIBRARY)
 
 $(BUILD)/%.o: %.cpp cq_model.h
 	@mkdir -p $(BUILD)
-	$(CXX) $(CXXFLAGS) -c $< -o $@
+	$(OBJCACHE) $(CXX) $(CXXFLAGS) -c $< -o $@
 
 $(LIBRARY): $(OBJECTS)
 	ar rcs $@ $^

@@ -10,6 +10,8 @@ VERILATOR ?= verilator
 ICARUS    ?= iverilog
 VVP       ?= vvp
 
+include $(ROOT)/dv/ccache.mk
+
 # Macro models and their own testbench, paths from the repository root
 SRAM_MODELS := $(ROOT)/dv/sram/sram_models.f
 SRAM_FILES  := $(ROOT)/dv/sram/cq_sram_2p_macro_model.sv $(wildcard $(ROOT)/dv/sram/RM_IHPSG13_*.sv)

@@ -6,6 +6,9 @@ ROOT      := $(abspath ../../..)
 BUILD     := $(ROOT)/build/unit_engine
 MODEL     := $(ROOT)/dv/model
 VERILATOR ?= verilator
+HERE      := $(ROOT)/dv/unit/engine
+
+include $(ROOT)/dv/ccache.mk
 
 UNITS   := cq_graph cq_uf cq_grow cq_peel
 
@@ -26,20 +29,20 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(foreach unit,$(UNITS),$(wildcard $(ROOT)/rtl/check/$(unit)_*.sv)) \
            $(ROOT)/rtl/check/cq_fifo_check.sv \
            $(ROOT)/rtl/check/cq_common_bind.sv \
-           engine_wrap.sv \
-           engine_profile_probe.sv
+           $(HERE)/engine_wrap.sv \
+           $(HERE)/engine_profile_probe.sv
 
-BENCH   := engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp
+BENCH   := $(HERE)/engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp
 
 # Sub-modules found through -y are not in SOURCES but must still rebuild
 FOUND   := $(wildcard $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/common/*.sv)
 
 FLAGS := --cc --exe --build -j 2 --assert \
          --x-initial unique --x-assign unique \
-         -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
+         -Wall -Wno-fatal rtl/lint_waivers.vlt \
          +define+CQ_MAX_DISTANCE=17 \
-         -y $(ROOT)/rtl/units -y $(ROOT)/rtl/common \
-         --top-module engine_wrap -O3 --output-split-cfuncs 200 \
+         -y rtl/units -y rtl/common \
+         --top-module engine_wrap -O3 --output-split-cfuncs 200 --output-groups 0 \
          -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
          --Mdir $(BUILD)
 
@@ -101,9 +104,11 @@ profile:
 
 build: $(BUILD)/Vengine_wrap
 
+# Verilator reads the RTL by paths relative to ROOT, because the file names
+# end up in the generated C++ and would otherwise differ between mutant copies
 $(BUILD)/Vengine_wrap: $(SOURCES) $(FOUND) $(BENCH) $(MODEL)/cq_model.h
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(FLAGS) $(SOURCES) $(BENCH) -o Vengine_wrap
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(SOURCES:$(ROOT)/%=%) $(BENCH) -o Vengine_wrap
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log

@@ -5,6 +5,9 @@
 ROOT      := $(abspath ../../..)
 BUILD     := $(ROOT)/build/unit_support
 VERILATOR ?= verilator
+HERE      := $(ROOT)/dv/unit/support
+
+include $(ROOT)/dv/ccache.mk
 
 SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(ROOT)/rtl/common/cq_sim_pkg.sv \
@@ -12,11 +15,11 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(ROOT)/rtl/units/cq_grow_pkg.sv \
            $(ROOT)/rtl/common/cq_sram_2p.sv \
            $(ROOT)/rtl/units/cq_grow_support.sv \
-           support_tb.sv
+           $(HERE)/support_tb.sv
 
 FLAGS := --binary --timing -j 2 --assert \
          --x-initial unique --x-assign unique \
-         -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
+         -Wall -Wno-fatal rtl/lint_waivers.vlt \
          +define+CQ_MAX_DISTANCE=17 \
          --top-module support_tb -O3 \
          --Mdir $(BUILD)
@@ -33,7 +36,7 @@ build: $(BUILD)/Vsupport_tb
 
 $(BUILD)/Vsupport_tb: $(SOURCES)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(FLAGS) $(SOURCES) -o Vsupport_tb
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(SOURCES:$(ROOT)/%=%) -o Vsupport_tb
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log

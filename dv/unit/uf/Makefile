@@ -5,6 +5,9 @@
 ROOT      := $(abspath ../../..)
 BUILD     := $(ROOT)/build/unit_uf
 VERILATOR ?= verilator
+HERE      := $(ROOT)/dv/unit/uf
+
+include $(ROOT)/dv/ccache.mk
 
 # Sub-modules are found by name in the unit and common folders, so the bench
 # does not depend on how the unit is split into files.
@@ -17,14 +20,14 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(wildcard $(ROOT)/rtl/check/cq_uf_*.sv) \
            $(ROOT)/rtl/check/cq_fifo_check.sv \
            $(ROOT)/rtl/check/cq_common_bind.sv \
-           uf_wrap.sv
+           $(HERE)/uf_wrap.sv
 
 FLAGS := --cc --exe --build -j 2 --assert \
          --x-initial unique --x-assign unique \
-         -Wall -Wno-fatal $(ROOT)/rtl/lint_waivers.vlt \
+         -Wall -Wno-fatal rtl/lint_waivers.vlt \
          +define+CQ_MAX_DISTANCE=17 \
-         -y $(ROOT)/rtl/units -y $(ROOT)/rtl/common \
-         --top-module uf_wrap -O3 --output-split-cfuncs 200 \
+         -y rtl/units -y rtl/common \
+         --top-module uf_wrap -O3 --output-split-cfuncs 200 --output-groups 0 \
          -CFLAGS "-std=c++17 -O2" \
          --Mdir $(BUILD)
 
@@ -42,9 +45,10 @@ build: $(BUILD)/Vuf_wrap
 # found by search path also rebuilds the bench
 DEPENDS := $(wildcard $(ROOT)/rtl/units/cq_uf*.sv $(ROOT)/rtl/common/*.sv)
 
-$(BUILD)/Vuf_wrap: $(SOURCES) $(DEPENDS) uf_tb.cpp
+# RTL paths are given relative to ROOT, as in the engine bench
+$(BUILD)/Vuf_wrap: $(SOURCES) $(DEPENDS) $(HERE)/uf_tb.cpp
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(FLAGS) $(SOURCES) uf_tb.cpp -o Vuf_wrap
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(SOURCES:$(ROOT)/%=%) $(HERE)/uf_tb.cpp -o Vuf_wrap
 
 clean:
 	rm -rf $(BUILD) $(BUILD).log
