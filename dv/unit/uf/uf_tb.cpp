@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <map>
@@ -1443,6 +1444,9 @@ int main(int argc, char** argv) {
   const char* filter_arg = context->commandArgsPlusMatch("test=");
   std::string filter = filter_arg[0] ? std::string(filter_arg).substr(6) : "";
   auto wanted = [&](const std::string& name) { return name.compare(0, filter.size(), filter) == 0; };
+
+  // +fail_fast stops at the first failed test, for the mutant run
+  const bool fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
   int assertions_before = 0;
   auto finish = [&](const std::string& name, bool pass) {
     int assertions = context->errorCount() - assertions_before;
@@ -1459,6 +1463,10 @@ int main(int argc, char** argv) {
     std::printf("\n%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
     outcomes.push_back(Outcome{name, pass});
     bench.figures = Bench::Figures();
+    if (!pass && fail_fast) {
+      std::printf("%zu passed, 1 failed\n", outcomes.size() - 1);
+      std::exit(1);
+    }
   };
   auto run = [&](const std::string& name, int decodes, int distance, double idle, bool tag_wrap, Shape shape) {
     bool rate = shape != SPLIT;
