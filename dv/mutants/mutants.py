@@ -305,8 +305,14 @@ def run(args):
         return 1
     counts = {"KILLED": 0, "PROVED": 0, "SURVIVED": 0, "UNPROVED": 0, "WAIVED": 0, "KNOWN": 0,
               "NOBUILD": 0, "GONE": 0, "TIMEOUT": 0}
+    # Proofs and rows expected to survive run their whole test or proof, so
+    # they start first and do not end the run alone. Results are still
+    # printed in table order.
+    long_rows = [row for row in rows if row["enabled"] in ("equivalent", "waived", "known")]
+    short_rows = [row for row in rows if row["enabled"] == "yes"]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(run_row, rows):
+        futures = {row["id"]: pool.submit(run_row, row) for row in long_rows + short_rows}
+        for row, outcome in (futures[row["id"]].result() for row in rows):
             # A waived row is an equivalent mutant with its reason in the note.
             # A known row survived when it was drawn, or after a change of
             # the design, and is a listed known issue until a test kills it.
