@@ -7,7 +7,8 @@
 CCACHE := $(shell command -v ccache 2> /dev/null)
 
 # The cache is kept outside the tree, so that mutant copies, clean builds and
-# later runs share it. CI runs with an empty HOME, so the default is in /tmp.
+# later runs share it. Its default is in /tmp, so that it does not depend on
+# HOME.
 #
 # Paths under ROOT are hashed relative to the build folder, which lets a
 # mutant copy hit the objects of the clean tree. The working folder is kept
