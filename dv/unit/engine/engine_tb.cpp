@@ -35,6 +35,20 @@ bool fail_fast = false;
 const Sizes SIZES(MAX_DISTANCE);
 
 // -----------------------------------------------------------------------------
+// Early stop
+// -----------------------------------------------------------------------------
+// Under +fail_fast the first failure of any kind ends the run, named by its
+// kind, with the totals line that the mutant runner reads.
+[[noreturn]] void stop_early(const std::string& kind, const std::string& where,
+                             const std::vector<std::string>& details) {
+  std::printf("FAIL %s in %s\n", kind.c_str(), where.c_str());
+  size_t limit = std::min<size_t>(details.size(), 10);
+  for (size_t i = 0; i < limit; i++) std::printf("    %s\n", details[i].c_str());
+  std::printf("0 passed, 1 failed\n");
+  std::exit(1);
+}
+
+// -----------------------------------------------------------------------------
 // Wide port helpers
 // -----------------------------------------------------------------------------
 template <typename Wide>
@@ -116,12 +130,11 @@ class Bench {
     uint64_t grow_cycle = 0;
     bool reached_commit = false;
 
-    auto problem = [&seen, this](const std::string& text) {
-      if (seen.problems.size() < 12) seen.problems.push_back("cycle " + std::to_string(cycle) + ": " + text);
-      if (fail_fast) {
-        std::printf("FAIL cycle %llu: %s\n0 passed, 1 failed\n", static_cast<unsigned long long>(cycle), text.c_str());
-        std::exit(1);
-      }
+    auto problem = [&seen, &decode, this](const std::string& text) {
+      std::string line = "cycle " + std::to_string(cycle) + ": " + text;
+      if (seen.problems.size() < 12) seen.problems.push_back(line);
+      if (fail_fast)
+        stop_early(text.rfind("watchdog", 0) == 0 ? "watchdog" : "port check", decode.name, {line});
     };
 
     // grow stream, then peel stream once grow is done
@@ -441,6 +454,7 @@ bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nu
   if (decode.steps >= 0 && expect.steps != decode.steps)
     problems.push_back("stimulus built for G = " + std::to_string(decode.steps) + ", model gives " +
                        std::to_string(expect.steps));
+  if (fail_fast && !problems.empty()) stop_early("model or stimulus error", describe(decode), problems);
 
   Observed seen = bench.run(decode);
   problems.insert(problems.end(), seen.problems.begin(), seen.problems.end());
@@ -459,6 +473,7 @@ bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nu
     for (int pos : seen.carries)
       if (!expect.carries.count(pos)) problems.push_back("extra carry " + std::to_string(pos));
   }
+  if (fail_fast && !problems.empty()) stop_early("scoreboard mismatch", decode.name + ", " + describe(decode), problems);
 
   if (kept) *kept = seen;
   tally.decodes++;
@@ -791,7 +806,8 @@ int sustain_sweep(Bench& bench, const std::set<int>& distances, int count) {
 // Growth schedule profile
 // -----------------------------------------------------------------------------
 // The probe reports the selected graph's state in every cycle of a decode.
-// The state codes copy the enums of cq_grow and cq_peel.
+// A state code is the place of the state name in the in_state vectors that
+// engine_state_code.sv binds into cq_grow and cq_peel.
 constexpr int GROW_SWEEP = 0;
 constexpr int GROW_IDLE  = 1;
 constexpr int GROW_START = 2;
@@ -1479,6 +1495,9 @@ int main(int argc, char** argv) {
                 tally.decodes, tally.failures, static_cast<unsigned long long>(tally.toggles),
                 static_cast<unsigned long long>(tally.carries));
     (pass ? passed : failed)++;
+    if (fail_fast && !pass)
+      stop_early("test failure", name,
+                 {std::to_string(tally.decodes) + " decodes, " + std::to_string(tally.failures) + " failing"});
   };
 
   if (!bench.reset()) {
@@ -1574,7 +1593,12 @@ int main(int argc, char** argv) {
                   decode.defects.size(), static_cast<unsigned long long>(offered),
                   static_cast<unsigned long long>(first.cycles), static_cast<unsigned long long>(done),
                   static_cast<unsigned long long>(bound), static_cast<unsigned long long>(again.cycles));
-      if (first.finished && again.finished && done > bound) tally.failures++;
+      if (first.finished && again.finished && done > bound) {
+        tally.failures++;
+        if (fail_fast)
+          stop_early("cycle bound", "engine_first_decode_d17",
+                     {"done " + std::to_string(done) + " cycles after reset against " + std::to_string(bound)});
+      }
       verdict("engine_first_decode_d17", tally);
     } else if (tally.failures > 0) {
       verdict("engine_first_decode_d17", tally);
