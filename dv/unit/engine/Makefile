@@ -27,6 +27,7 @@ SOURCES := $(ROOT)/rtl/cq_pkg.sv \
            $(ROOT)/rtl/check/cq_fifo_check.sv \
            $(ROOT)/rtl/check/cq_common_bind.sv \
            engine_wrap.sv \
+           engine_state_code.sv \
            engine_profile_probe.sv
 
 BENCH   := engine_tb.cpp $(MODEL)/cq_geometry.cpp $(MODEL)/cq_engine.cpp

@@ -102,7 +102,7 @@ endmodule
 bind engine_wrap engine_profile_probe u_profile_probe (
     .clk(clk),
     .rst_n(rst_n),
-    .grow_state({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .grow_state({g_engine[1].u_grow.u_state_code.code, g_engine[0].u_grow.u_state_code.code}),
     .pass_issuing({
       g_engine[1].u_grow.pass_remaining != '0, g_engine[0].u_grow.pass_remaining != '0
     }),
@@ -113,7 +113,7 @@ bind engine_wrap engine_profile_probe u_profile_probe (
     .uf_commits({g_engine[1].u_uf.commit_count, g_engine[0].u_uf.commit_count}),
     .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
     .uf_head_ready({g_engine[1].u_uf.u_commit.ready, g_engine[0].u_uf.u_commit.ready}),
-    .peel_state({g_engine[1].u_peel.state, g_engine[0].u_peel.state}),
+    .peel_state({g_engine[1].u_peel.u_state_code.code, g_engine[0].u_peel.u_state_code.code}),
     .peel_retire({g_engine[1].u_peel.retire_valid, g_engine[0].u_peel.retire_valid}),
     .final_layers({g_engine[1].u_peel.final_layers_q, g_engine[0].u_peel.final_layers_q}),
     .commit_layers({g_engine[1].u_peel.commit_layers, g_engine[0].u_peel.commit_layers}),

@@ -232,7 +232,8 @@ module engine_wrap
   // Support table load
   // ---------------------------------------------------------------------------
   // Counted over both graphs to the end of the test and printed when the
-  // testbench closes the model
+  // testbench closes the model. The growth state is read as the code that
+  // engine_state_code.sv gives it, not as the enum value of cq_grow.
   localparam logic [3:0] GrowStateSweep = 4'd0;
   localparam logic [3:0] GrowStatePass = 4'd5;
 
@@ -250,6 +251,10 @@ module engine_wrap
     assign reads   = g_engine[g].u_grow.u_datapath.token_valid & g_engine[g].u_grow.u_datapath.token_read;
     assign granted = reads & g_engine[g].u_grow.u_datapath.token_ready;
 
+    logic [3:0] grow_state;
+
+    assign grow_state = g_engine[g].u_grow.u_state_code.code;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pass_cycles[g]  <= 0;
@@ -259,11 +264,9 @@ module engine_wrap
         sweep_cycles[g] <= 0;
         for (int phase = 0; phase < 9; phase++) phase_cycles[g][phase] <= 0;
       end else begin
-        if (g_engine[g].u_grow.state < 4'd9) begin
-          phase_cycles[g][g_engine[g].u_grow.state] <= phase_cycles[g][g_engine[g].u_grow.state] + 1;
-        end
-        if (g_engine[g].u_grow.state == GrowStateSweep) sweep_cycles[g] <= sweep_cycles[g] + 1;
-        if (g_engine[g].u_grow.state == GrowStatePass) pass_cycles[g] <= pass_cycles[g] + 1;
+        if (grow_state < 4'd9) phase_cycles[g][grow_state] <= phase_cycles[g][grow_state] + 1;
+        if (grow_state == GrowStateSweep) sweep_cycles[g] <= sweep_cycles[g] + 1;
+        if (grow_state == GrowStatePass) pass_cycles[g] <= pass_cycles[g] + 1;
         if (reads != '0) token_cycles[g] <= token_cycles[g] + 1;
         edge_updates[g] <= edge_updates[g] + longint'($countones(granted));
         if (g_engine[g].u_grow.scan_credit) begin
