@@ -249,6 +249,9 @@ design.
 
 The engine tests are listed below. Each decode is compared with the
 model's engine for its frame toggles, carries and number of growth steps.
+With ``+fail_fast``, as in the mutant runs, the bench stops at the first
+failure of any kind and names it: a watchdog, a port check, a scoreboard
+mismatch, a model or stimulus error, a missed cycle bound or a failed test.
 
 .. list-table:: Engine tests
    :header-rows: 1
@@ -814,9 +817,11 @@ points are listed below.
    * - ``cover_activation_distance_change``
      - An epoch switches to a bank of another distance.
    * - ``cover_reset_inside_packet``
-     - Reset is asserted between the beats of an input packet.
+     - Reset is asserted between the beats of an input packet that began
+       after an earlier reset.
    * - ``cover_reset_inside_record``
-     - Reset is asserted between the beats of a record.
+     - Reset is asserted between the beats of a record that began after an
+       earlier reset.
    * - ``cover_clear_meets_event``
      - A write-one-to-clear of ``ERR_STATUS`` meets an event on the same
        bit.

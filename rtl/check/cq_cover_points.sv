@@ -569,11 +569,13 @@ module cq_cover_points
   // ===========================================================================
   // Reset and errors
   // ===========================================================================
+  // Each point starts from an earlier reset, because the open flags hold
+  // their random start value until the first clock edge in reset.
   cover_reset_inside_packet :
-  cover property (disable iff (1'b0) !rst_n && packet_open);
+  cover property (disable iff (1'b0) !rst_n ##1 rst_n [*1:$] ##1 !rst_n && packet_open);
 
   cover_reset_inside_record :
-  cover property (disable iff (1'b0) !rst_n && record_open);
+  cover property (disable iff (1'b0) !rst_n ##1 rst_n [*1:$] ##1 !rst_n && record_open);
 
   cover_clear_meets_event :
   cover property (apb_write && paddr == REG_ERR_STATUS && pstrb[0] &&
