@@ -231,7 +231,10 @@ module cq_uf
   logic         [ UF_POOL-1:0]                 walker_halve_valid;
   logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_halve_addr;
   logic         [ UF_POOL-1:0][ UF_BANK_W-1:0] walker_halve_bank;
+  // Only the defect bit and parent of a halving word are selected
+  /* verilator lint_off UNUSEDSIGNAL */
   cq_uf_word_t  [ UF_POOL-1:0]                 walker_halve_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [ UF_POOL-1:0]                 walker_found;
   cq_uf_found_t [ UF_POOL-1:0]                 walker_result;
   logic         [ UF_POOL-1:0]                 walker_end;
@@ -340,9 +343,12 @@ module cq_uf
       .read_id          (read_id)
   );
 
-  // One halving write per bank and cycle, the rest are dropped
+  // One halving write per bank and cycle, the rest are dropped. A halving
+  // word is always a child word of this generation, so only its defect bit
+  // and parent are selected and the word is built again here.
   logic        [UF_BANKS-1:0]               halve_valid;
   logic        [UF_BANKS-1:0][VERTEX_W-1:0] halve_addr;
+  logic        [UF_BANKS-1:0][  VERTEX_W:0] halve_link;
   cq_uf_word_t [UF_BANKS-1:0]               halve_word;
   // Dropped halving writes are only counted by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -352,16 +358,19 @@ module cq_uf
   always_comb begin
     halve_valid = '0;
     halve_addr  = '0;
-    halve_word  = '0;
+    halve_link  = '0;
     for (int bank = 0; bank < UF_BANKS; bank++) begin
       for (int walker = 0; walker < UF_POOL; walker++) begin
         if (!halve_valid[bank] && walker_halve_valid[walker]
             && (walker_halve_bank[walker] == UF_BANK_W'(bank))) begin
           halve_valid[bank] = 1'b1;
           halve_addr[bank]  = walker_halve_addr[walker];
-          halve_word[bank]  = walker_halve_word[walker];
+          halve_link[bank]  = {walker_halve_word[walker].defect,
+                               walker_halve_word[walker].payload.link.parent};
         end
       end
+      halve_word[bank] = halve_valid[bank] ? uf_child_word(
+          generation, halve_link[bank][VERTEX_W], halve_link[bank][VERTEX_W-1:0]) : '0;
     end
   end
 

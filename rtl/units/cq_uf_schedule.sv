@@ -65,33 +65,57 @@ module cq_uf_schedule
 
   // Side 2*entry + side listens to port (entry + 2*side) mod UF_HANDOFFS, so
   // consecutive finds and both sides of a union use different ports. A walker
-  // whose port is taken by an older one keeps its end for a later cycle.
+  // whose port is taken by an older one keeps its end for a later cycle. The
+  // port compare of a pair serves both orders.
   always_comb begin
-    handoff_valid = '0;
-    handoff_side  = '0;
-    handoff_found = '0;
-    walker_end    = '0;
-    for (int walker = 0; walker < UF_POOL; walker++) begin
-      logic beaten;
+    logic [UF_POOL-1:0] beaten;
 
-      beaten = 1'b0;
-      for (int other = 0; other < UF_POOL; other++) begin
-        if (older[walker][other] && walker_found[other]
-            && (walker_port[other] == walker_port[walker])) begin
-          beaten = 1'b1;
-        end
-      end
-      walker_end[walker] = walker_found[walker] && !beaten;
-    end
-    for (int port = 0; port < UF_HANDOFFS; port++) begin
-      for (int walker = 0; walker < UF_POOL; walker++) begin
-        if (walker_end[walker] && (walker_port[walker] == UF_HANDOFF_W'(port))) begin
-          handoff_valid[port] = 1'b1;
-          handoff_side[port]  = handoff_side[port] | {walker_owner[walker], walker_owner_side[walker]};
-          handoff_found[port] = handoff_found[port] | walker_result[walker];
-        end
+    beaten = '0;
+    for (int walker = 0; walker < UF_POOL; walker++) begin
+      for (int other = 0; other < walker; other++) begin
+        logic same;
+
+        same = walker_found[walker] && walker_found[other]
+             && (walker_port[walker] == walker_port[other]);
+        if (same && older[walker][other]) beaten[walker] = 1'b1;
+        if (same && older[other][walker]) beaten[other] = 1'b1;
       end
     end
+    walker_end = walker_found & ~beaten;
+  end
+
+  // The oldest end of each port is one-hot, so a tree of two-way selects
+  // picks it. Without an end the port carries walker 0, which no side takes.
+  localparam int Leaves = 2 ** $clog2(UF_POOL);
+
+  typedef struct packed {
+    logic [UF_SIDE_W-1:0] side;
+    cq_uf_found_t         found;
+  } handoff_t;
+
+  for (genvar port = 0; port < UF_HANDOFFS; port++) begin : g_handoff
+    logic     [2*Leaves-1:1] any;
+    handoff_t [2*Leaves-1:1] node;
+
+    for (genvar leaf = 0; leaf < Leaves; leaf++) begin : g_leaf
+      if (leaf < UF_POOL) begin : g_walker
+        assign any[Leaves+leaf] = walker_end[leaf] && (walker_port[leaf] == UF_HANDOFF_W'(port));
+        assign node[Leaves+leaf] = '{side: {walker_owner[leaf], walker_owner_side[leaf]},
+                                     found: walker_result[leaf]};
+      end else begin : g_empty
+        assign any[Leaves+leaf]  = 1'b0;
+        assign node[Leaves+leaf] = '0;
+      end
+    end
+
+    for (genvar index = Leaves - 1; index >= 1; index--) begin : g_node
+      assign any[index]  = any[2*index] || any[2*index+1];
+      assign node[index] = any[2*index+1] ? node[2*index+1] : node[2*index];
+    end
+
+    assign handoff_valid[port] = any[1];
+    assign handoff_side[port]  = node[1].side;
+    assign handoff_found[port] = node[1].found;
   end
 
   // ===========================================================================
@@ -99,30 +123,58 @@ module cq_uf_schedule
   // ===========================================================================
 
   // Each bank reads for the oldest walker that waits on it, so a bank conflict
-  // only delays the younger request. The grant is one-hot and the read
-  // address an AND-OR of the cursors.
-  always_comb begin
-    read_valid  = '0;
-    read_id     = '0;
-    read_vertex = '0;
-    bank_grant  = '0;
-    for (int bank = 0; bank < UF_BANKS; bank++) begin
-      logic [UF_POOL-1:0] wanting;
+  // only delays the younger request. A walker is held back by any older one
+  // that wants its bank, and the bank compare of a pair serves both orders.
+  logic [UF_POOL-1:0] blocked;
 
-      for (int walker = 0; walker < UF_POOL; walker++) begin
-        wanting[walker] = walker_request[walker] && (walker_bank[walker] == UF_BANK_W'(bank));
-      end
-      for (int walker = 0; walker < UF_POOL; walker++) begin
-        bank_grant[bank][walker] = wanting[walker] && !(|(wanting & older[walker]));
-      end
-      read_valid[bank] = |wanting;
-      for (int walker = 0; walker < UF_POOL; walker++) begin
-        if (bank_grant[bank][walker]) begin
-          read_id[bank]     = read_id[bank] | UF_POOL_W'(walker);
-          read_vertex[bank] = read_vertex[bank] | walker_current[walker];
-        end
+  always_comb begin
+    blocked = '0;
+    for (int walker = 0; walker < UF_POOL; walker++) begin
+      for (int other = 0; other < walker; other++) begin
+        logic same;
+
+        same = walker_request[walker] && walker_request[other]
+             && (walker_bank[walker] == walker_bank[other]);
+        if (same && older[walker][other]) blocked[walker] = 1'b1;
+        if (same && older[other][walker]) blocked[other] = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    read_id = '0;
+    for (int bank = 0; bank < UF_BANKS; bank++) begin
+      for (int walker = 0; walker < UF_POOL; walker++) begin
+        bank_grant[bank][walker] = walker_request[walker] && !blocked[walker]
+                                 && (walker_bank[walker] == UF_BANK_W'(bank));
+        if (bank_grant[bank][walker]) read_id[bank] = read_id[bank] | UF_POOL_W'(walker);
+      end
+    end
+  end
+
+  // The grant is one-hot, so the read address comes from a select tree. A
+  // bank without a grant gets the cursor of walker 0 and reads nothing.
+  for (genvar bank = 0; bank < UF_BANKS; bank++) begin : g_bank
+    logic [2*Leaves-1:1]               any;
+    logic [2*Leaves-1:1][VERTEX_W-1:0] node;
+
+    for (genvar leaf = 0; leaf < Leaves; leaf++) begin : g_leaf
+      if (leaf < UF_POOL) begin : g_walker
+        assign any[Leaves+leaf]  = bank_grant[bank][leaf];
+        assign node[Leaves+leaf] = walker_current[leaf];
+      end else begin : g_empty
+        assign any[Leaves+leaf]  = 1'b0;
+        assign node[Leaves+leaf] = '0;
+      end
+    end
+
+    for (genvar index = Leaves - 1; index >= 1; index--) begin : g_node
+      assign any[index]  = any[2*index] || any[2*index+1];
+      assign node[index] = any[2*index+1] ? node[2*index+1] : node[2*index];
+    end
+
+    assign read_valid[bank]  = any[1];
+    assign read_vertex[bank] = node[1];
   end
 
 endmodule
