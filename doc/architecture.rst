@@ -1115,8 +1115,9 @@ With 32 entries the lanes were held in 148 and 717 cycles of these runs,
 and a decode took 0.1 cycle more on average with random classes. The
 throughput of the present engine therefore needs 32 entries. A table of 16
 would hold the lanes above 11 requests, in 13.5 %, 23.8 % and 35.5 % of the
-growth cycles, and was not measured. The table size must be a power of two,
-because the head and tail of the table wrap at ``UF_ENTRIES``.
+growth cycles, and its decode cycles are given with the smaller pools
+below. The table size must be a power of two, because the head and tail
+of the table wrap at ``UF_ENTRIES``.
 
 The table does not limit the find rate of a pass. It commits 1.67, 1.14
 and 1.16 finds per pass cycle in which it holds a request, and the lanes
@@ -1358,6 +1359,58 @@ with the table of two walkers per entry.
 
 The decode cycles change by at most 0.1 cycle in the mean and one cycle at
 the 99.9th percentile. No side waited during peeling.
+
+Smaller sizes were tried to reduce the logic of the root table, and the
+runs of ``make profile`` on them are compared below with the present
+sizes. The cells per variant are listed in the synthesis notes
+(``syn/README.rst``, section 3.6).
+
+.. list-table:: Smaller pools and tables (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Walkers and entries
+     - 0.1 % mean
+     - 0.1 % p99.9
+     - 0.3 % mean
+     - 0.3 % p99.9
+     - random mean
+     - random p99.9
+   * - 24 and 32, present
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,809.5
+     - 4,211
+   * - 16 and 32
+     - 279.5
+     - 501
+     - 679.7
+     - 1,101
+     - 1,814.2
+     - 4,237
+   * - 24 and 16
+     - 282.5
+     - 512
+     - 689.4
+     - 1,151
+     - 1,898.2
+     - 4,531
+   * - 12 and 16
+     - 282.7
+     - 512
+     - 690.0
+     - 1,163
+     - 1,905.8
+     - 4,588
+
+Fewer walkers make more sides wait in the union phases. With 16 walkers
+the sides waiting for a walker in growth rise from 0.64, 1.37 and 1.22 to
+1.13, 2.48 and 2.15 in the mean of the three conditions, and every mean of
+the decode cycles rises, so the pool keeps 24 walkers and the table 32
+entries. A table of 16 entries holds the lanes above 11 requests and adds
+far more, 88.7 cycles to the mean with random classes.
 
 The cycles that each planned change could save are estimated below from
 the same decodes, per decode, as a bound. A collapsed pass removes every
