@@ -865,6 +865,12 @@ points are listed below.
        cycle. This is a bench point of the root table testbench. In
        ``cq_top`` and in the engine testbench peeling starts only after
        growth has finished, so no lane request can meet a peel find there.
+   * - ``cover_uf_side_waits``
+     - A side of a request is offered no walker in a cycle, because the
+       pool has none free for it.
+   * - ``cover_uf_side_refreshed``
+     - A side whose walk has ended follows a commit that writes its end
+       vertex.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

@@ -90,7 +90,11 @@ bind engine_wrap cq_cover_points u_cover_points (
     .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
     .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
     .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
-    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit})
+    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit}),
+    .uf_side_state({g_engine[1].u_uf.side_state, g_engine[0].u_uf.side_state}),
+    .uf_side_given({g_engine[1].u_uf.side_given, g_engine[0].u_uf.side_given}),
+    .uf_side_vertex({g_engine[1].u_uf.side_vertex, g_engine[0].u_uf.side_vertex}),
+    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes})
 );
 
 // The uf bench drives one root table as graph 0
@@ -172,5 +176,9 @@ bind uf_wrap cq_cover_points u_cover_points (
     .uf_head_commit   ({1'b0, u_uf.u_commit.commit}),
     .uf_side_done     ({2'b00, u_uf.u_commit.side_done}),
     .uf_side_stale    ({2'b00, u_uf.u_commit.stale}),
-    .uf_side_forward  ({2'b00, u_uf.u_commit.forward_hit})
+    .uf_side_forward  ({2'b00, u_uf.u_commit.forward_hit}),
+    .uf_side_state    ({{$bits(u_uf.side_state) {1'b0}}, u_uf.side_state}),
+    .uf_side_given    ({{$bits(u_uf.side_given) {1'b0}}, u_uf.side_given}),
+    .uf_side_vertex   ({{$bits(u_uf.side_vertex) {1'b0}}, u_uf.side_vertex}),
+    .uf_writes        ({{$bits(u_uf.writes) {1'b0}}, u_uf.writes})
 );

@@ -103,7 +103,14 @@ module cq_cover_points
     input logic       [GRAPHS-1:0]                 uf_head_commit,
     input logic       [GRAPHS-1:0][           1:0] uf_side_done,
     input logic       [GRAPHS-1:0][           1:0] uf_side_stale,
-    input logic       [GRAPHS-1:0][           1:0] uf_side_forward
+    input logic       [GRAPHS-1:0][           1:0] uf_side_forward,
+    input cq_uf_pkg::cq_uf_side_e  [GRAPHS-1:0][cq_uf_pkg::UF_SIDE_COUNT-1:0]
+                                                   uf_side_state,
+    input logic       [GRAPHS-1:0][cq_uf_pkg::UF_SIDE_COUNT-1:0]
+                                                   uf_side_given,
+    input logic       [GRAPHS-1:0][cq_uf_pkg::UF_SIDE_COUNT-1:0][VERTEX_W-1:0]
+                                                   uf_side_vertex,
+    input cq_uf_pkg::cq_uf_write_t [GRAPHS-1:0][1:0] uf_writes
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -651,6 +658,8 @@ module cq_cover_points
   logic [GRAPHS-1:0] uf_four_lanes_bank;
   logic [GRAPHS-1:0] uf_finds_one_root;
   logic [GRAPHS-1:0] uf_union_replay;
+  logic [GRAPHS-1:0] uf_side_waits;
+  logic [GRAPHS-1:0] uf_side_refreshed;
   logic [GRAPHS-1:0] uf_union_forward;
   logic [GRAPHS-1:0] uf_peel_lane_bank;
 
@@ -704,6 +713,24 @@ module cq_cover_points
 
     assign uf_union_replay[g] = uf_head_valid[g] && uf_head_op[g] == UF_UNION &&
         |(uf_side_done[g] & uf_side_stale[g]);
+
+    // A side that is offered no walker waits, and a finished side follows a
+    // commit that writes its end vertex
+    always_comb begin
+      uf_side_waits[g]     = 1'b0;
+      uf_side_refreshed[g] = 1'b0;
+      for (int side = 0; side < cq_uf_pkg::UF_SIDE_COUNT; side++) begin
+        if (uf_side_state[g][side] == cq_uf_pkg::SIDE_WAIT && !uf_side_given[g][side]) begin
+          uf_side_waits[g] = 1'b1;
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (uf_side_state[g][side] == cq_uf_pkg::SIDE_DONE && uf_writes[g][slot].valid
+              && uf_writes[g][slot].addr == uf_side_vertex[g][side]) begin
+            uf_side_refreshed[g] = 1'b1;
+          end
+        end
+      end
+    end
     assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
         |uf_side_forward[g];
   end
@@ -725,6 +752,12 @@ module cq_cover_points
 
   cover_uf_peel_meets_lane :
   cover property (|uf_peel_lane_bank);
+
+  cover_uf_side_waits :
+  cover property (|uf_side_waits);
+
+  cover_uf_side_refreshed :
+  cover property (|uf_side_refreshed);
 
   // ===========================================================================
   // Frames and output
@@ -831,5 +864,9 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
     .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
     .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
-    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit})
+    .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit}),
+    .uf_side_state({g_engine[1].u_uf.side_state, g_engine[0].u_uf.side_state}),
+    .uf_side_given({g_engine[1].u_uf.side_given, g_engine[0].u_uf.side_given}),
+    .uf_side_vertex({g_engine[1].u_uf.side_vertex, g_engine[0].u_uf.side_vertex}),
+    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes})
 );
