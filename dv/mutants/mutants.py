@@ -62,6 +62,8 @@ PROOF_UNITS = {
         "rtl/units/cq_uf_bank.sv", "rtl/units/cq_uf_walker.sv", "rtl/units/cq_uf_side.sv",
         "rtl/units/cq_uf_assign.sv", "rtl/units/cq_uf_schedule.sv", "rtl/units/cq_uf_commit.sv",
         "rtl/units/cq_uf.sv"]),
+    "uf_schedule": ("cq_uf_schedule", [
+        "rtl/cq_pkg.sv", "rtl/units/cq_uf_pkg.sv", "rtl/units/cq_uf_schedule.sv"]),
     "peel_marks": ("cq_peel_marks", [
         "rtl/cq_pkg.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
         "rtl/units/cq_peel_marks.sv"]),
@@ -81,6 +83,9 @@ PROOF_UNITS = {
 # some 11,000 partitions, and the proof of m46 did not finish within its
 # time limit.
 #
+# m67 sets the diagonal of the age matrix of cq_uf_schedule, which the
+# hand-off and bank arbiters never read since they compare each pair once.
+
 # m60 writes one entry past an unpacked array, which the language ignores.
 # Verilator folds that write onto entry 0 and the engine bench then fails,
 # so the row is proved equivalent instead of counted as killed. The RAM
@@ -95,6 +100,7 @@ PROOFS = {
                    "cq_uf_commit"], [], True),
     "m71": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
                    "cq_uf_commit"], [], True),
+    "m67": ("uf_schedule", [], ["older"], False),
 }
 
 PROOF_TIME_LIMIT = 1200
