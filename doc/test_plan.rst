@@ -720,8 +720,8 @@ because the upper bound at d = 13 lies below the lower bound at d = 9.
      - 8.1e-10 to 1.79e-7
      - ``accuracy-long``
 
-The RTL runs, measured by ``make accuracy`` on an earlier revision before
-the split of four units and the TLAST register, are listed below.
+The RTL runs of this revision, measured by ``make accuracy``, are listed
+below.
 
 .. list-table:: RTL accuracy runs at 0.3% noise
    :header-rows: 1
