@@ -731,6 +731,7 @@ module cq_cover_points
         end
       end
     end
+
     assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
         |uf_side_forward[g];
   end
