@@ -337,6 +337,55 @@ class Bench {
   // Every port runs its own list. A free port offers its next request unless
   // it draws an idle cycle, and holds it stable until ready. The ports are
   // not kept in step, so acceptance order across ports is left to the unit.
+  // Ready is sampled with every valid low and again with the offers, and
+  // the two must agree. The ready bits with the offers are returned.
+  int drive_offers(const std::array<bool, PORTS>& offer, const std::function<const Request&(int)>& request) {
+    idle_inputs();
+    settle();
+    int ready_alone = ready_bits();
+    uint64_t valid = 0;
+    for (int l = 0; l < LANES; l++) {
+      if (!offer[l]) continue;
+      valid |= uint64_t{1} << l;
+      put_lane(l, request(l));
+    }
+    dut_->lane_valid = static_cast<uint8_t>(valid);
+    dut_->peel_valid = offer[LANES];
+    if (offer[LANES]) put_peel(request(LANES));
+    settle();
+    int ready = ready_bits();
+    if (ready != ready_alone)
+      report("ready " + std::to_string(ready_alone) + " with valid low, " + std::to_string(ready) + " with offers");
+    if (ready != 0 && ready != (1 << PORTS) - 1) report("ports disagree on ready: " + std::to_string(ready));
+    return ready;
+  }
+
+  // Requests in flight, clock edge and progress watchdog
+  bool end_cycle(const std::array<std::deque<Response>, PORTS>& wait, bool progress, uint64_t& quiet) {
+    size_t flight = 0;
+    for (const auto& list : wait) flight += list.size();
+    figures.flight = std::max(figures.flight, flight);
+    tick();
+
+    quiet = progress ? 0 : quiet + 1;
+    if (quiet > 5000) {
+      report("no progress for 5000 cycles");
+      idle_inputs();
+      return false;
+    }
+    return true;
+  }
+
+  // No response may follow the last one
+  void check_tail(int tail) {
+    idle_inputs();
+    for (int n = 0; n < tail; n++) {
+      settle();
+      if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
+      tick();
+    }
+  }
+
   bool burst(const Ports& ports, RootTable& table, double idle, int tail = 16) {
     std::array<size_t, PORTS>               next{};
     std::array<bool, PORTS>                 offer{};
@@ -360,24 +409,7 @@ class Bench {
       for (int p = 0; p < PORTS; p++)
         if (!offer[p] && next[p] < ports[p].size() && uniform(rng) >= idle) offer[p] = true;
 
-      // ready with every valid low, then with the offers
-      idle_inputs();
-      settle();
-      int ready_alone = ready_bits();
-      uint64_t valid = 0;
-      for (int l = 0; l < LANES; l++) {
-        if (!offer[l]) continue;
-        valid |= uint64_t{1} << l;
-        put_lane(l, ports[l][next[l]]);
-      }
-      dut_->lane_valid = static_cast<uint8_t>(valid);
-      dut_->peel_valid = offer[LANES];
-      if (offer[LANES]) put_peel(ports[LANES][next[LANES]]);
-      settle();
-      int ready = ready_bits();
-      if (ready != ready_alone)
-        report("ready " + std::to_string(ready_alone) + " with valid low, " + std::to_string(ready) + " with offers");
-      if (ready != 0 && ready != (1 << PORTS) - 1) report("ports disagree on ready: " + std::to_string(ready));
+      int ready = drive_offers(offer, [&](int p) -> const Request& { return ports[p][next[p]]; });
 
       bool progress = false;
       for (int l = 0; l < LANES; l++) {
@@ -404,28 +436,11 @@ class Bench {
         offer[p] = false;
         progress = true;
       }
-      size_t flight = 0;
-      for (const auto& queue : wait) flight += queue.size();
-      figures.flight = std::max(figures.flight, flight);
       figures.offers += offered ? 1 : 0;
       figures.stalls += stalled ? 1 : 0;
-      tick();
-
-      quiet = progress ? 0 : quiet + 1;
-      if (quiet > 5000) {
-        report("no progress for 5000 cycles");
-        idle_inputs();
-        return false;
-      }
+      if (!end_cycle(wait, progress, quiet)) return false;
     }
-    idle_inputs();
-
-    // no response may follow the last one
-    for (int n = 0; n < tail; n++) {
-      settle();
-      if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
-      tick();
-    }
+    check_tail(tail);
     return true;
   }
 
@@ -466,24 +481,7 @@ class Bench {
       std::array<bool, PORTS> offer{};
       for (int p = 0; p < PORTS; p++) offer[p] = !queue[p].empty() && slots[queue[p].front()].at <= now;
 
-      // ready with every valid low, then with the offers
-      idle_inputs();
-      settle();
-      int ready_alone = ready_bits();
-      uint64_t valid = 0;
-      for (int l = 0; l < LANES; l++) {
-        if (!offer[l]) continue;
-        valid |= uint64_t{1} << l;
-        put_lane(l, slots[queue[l].front()].req);
-      }
-      dut_->lane_valid = static_cast<uint8_t>(valid);
-      dut_->peel_valid = offer[LANES];
-      if (offer[LANES]) put_peel(slots[queue[LANES].front()].req);
-      settle();
-      int ready = ready_bits();
-      if (ready != ready_alone)
-        report("ready " + std::to_string(ready_alone) + " with valid low, " + std::to_string(ready) + " with offers");
-      if (ready != 0 && ready != (1 << PORTS) - 1) report("ports disagree on ready: " + std::to_string(ready));
+      int ready = drive_offers(offer, [&](int p) -> const Request& { return slots[queue[p].front()].req; });
 
       bool progress = false;
       for (int p = 0; p < PORTS; p++) {
@@ -518,25 +516,9 @@ class Bench {
         queue[p].pop_front();
         progress = true;
       }
-      size_t flight = 0;
-      for (const auto& list : wait) flight += list.size();
-      figures.flight = std::max(figures.flight, flight);
-      tick();
-
-      quiet = progress ? 0 : quiet + 1;
-      if (quiet > 5000) {
-        report("no progress for 5000 cycles");
-        idle_inputs();
-        return false;
-      }
+      if (!end_cycle(wait, progress, quiet)) return false;
     }
-    idle_inputs();
-
-    for (int n = 0; n < tail; n++) {
-      settle();
-      if (dut_->lane_rsp_valid || dut_->peel_rsp_valid) report("response after the last request was answered");
-      tick();
-    }
+    check_tail(tail);
     return true;
   }
 
