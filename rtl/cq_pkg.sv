@@ -40,6 +40,7 @@ package cq_pkg;
   localparam int WEIGHT_W       = 2;
   localparam int SUPPORT_W      = 4;
   localparam int STEP_W         = 8;
+  localparam int PASS_W         = 8;
   localparam int SIZE_W         = VERTEX_W + 1;
 
   // ---------------------------------------------------------------------------
@@ -275,6 +276,7 @@ package cq_pkg;
     logic                 boundary;
     cq_anchor_t           anchor;
     logic [LAYER_W-1:0]   lowest_layer;
+    logic [LAYER_W-1:0]   low_defect;
   } cq_root_t;
 
   typedef struct packed {
@@ -282,6 +284,7 @@ package cq_pkg;
     cq_vertex_t           a;
     cq_vertex_t           b;
     cq_local_edge_e       edge_index;
+    logic [PASS_W-1:0]    pass;
   } cq_uf_req_t;
 
   typedef struct packed {
@@ -290,6 +293,7 @@ package cq_pkg;
     cq_root_t             root;
     logic                 joined;
     logic signed [2:0]    active_delta;
+    logic                 grow_active;
   } cq_uf_rsp_t;
 
   // ---------------------------------------------------------------------------

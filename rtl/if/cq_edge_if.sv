@@ -16,6 +16,7 @@ interface cq_edge_if;
   logic [LOCAL_EDGES-1:0]                  rsp_full;
 
   logic [STEP_W-1:0]                       steps;
+  logic [LAYER_W-1:0]                      reach;
 
   modport grow (
     input  req_valid,
@@ -24,7 +25,8 @@ interface cq_edge_if;
     input  req_addr,
     output rsp_valid,
     output rsp_full,
-    output steps
+    output steps,
+    output reach
   );
 
   modport peel (
@@ -34,6 +36,7 @@ interface cq_edge_if;
     output req_addr,
     input  rsp_valid,
     input  rsp_full,
-    input  steps
+    input  steps,
+    input  reach
   );
 endinterface

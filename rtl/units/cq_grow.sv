@@ -182,6 +182,7 @@ module cq_grow
   );
 
   assign edge_if.steps = step;
+  assign edge_if.reach = LAYER_W'(step >> 1);
 
   // ===========================================================================
   // Support table control

@@ -165,7 +165,8 @@ module cq_peel
   // the defect bit and the root
   /* verilator lint_off UNUSEDSIGNAL */
   logic find_rsp_unused;
-  assign find_rsp_unused = ^{uf_if.peel_rsp.member, uf_if.peel_rsp.joined, uf_if.peel_rsp.active_delta};
+  assign find_rsp_unused = ^{uf_if.peel_rsp.member, uf_if.peel_rsp.joined, uf_if.peel_rsp.active_delta,
+                             uf_if.peel_rsp.grow_active, uf_if.peel_rsp.root.low_defect, edge_if.reach};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

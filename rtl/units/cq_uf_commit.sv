@@ -26,6 +26,12 @@ module cq_uf_commit
   localparam int SideA = 0;
   localparam int SideB = 1;
 
+  // The pass of a request is not read by the commit stage yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pass_unused;
+  assign pass_unused = ^head_req.pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Write slots
   // ===========================================================================
@@ -199,7 +205,8 @@ module cq_uf_commit
             parity: fresh.parity,
             boundary: fresh.boundary,
             anchor: fresh.anchor,
-            lowest_layer: fresh.lowest_layer
+            lowest_layer: fresh.lowest_layer,
+            low_defect: fresh.lowest_layer
         };
         rsp.active_delta = 3'sd1;
       end
@@ -241,7 +248,8 @@ module cq_uf_commit
               parity: merged.parity,
               boundary: merged.boundary,
               anchor: merged.anchor,
-              lowest_layer: merged.lowest_layer
+              lowest_layer: merged.lowest_layer,
+              low_defect: '0
           };
           rsp.active_delta =
               3'(signed'({2'b00, uf_active(merged)}) - signed'({2'b00, uf_active(state[SideA])}) -
@@ -251,6 +259,8 @@ module cq_uf_commit
 
       default: ;
     endcase
+
+    rsp.grow_active = rsp.member && rsp.root.parity && !rsp.root.boundary;
   end
 
   // ===========================================================================

@@ -30,6 +30,7 @@ constexpr int LAYER_W      = 6;
 constexpr int ROW_W        = 5;
 constexpr int KIDX_W       = 4;
 constexpr int VERTEX_W     = 13;
+constexpr int PASS_W       = 8;
 constexpr int SIZE_W       = 14;
 constexpr int BANKS        = 8;
 constexpr int TABLE_DEPTH  = 64;
@@ -269,7 +270,16 @@ struct Request {
   Vertex a;
   Vertex b;
   int    edge = 0;
+  int    pass = -1;
 };
+
+// Without a pass of its own, a request takes one that keeps every find ahead
+// of the tags of every union: defects 0, unions and boundaries 1, finds 2
+int request_pass(const Request& req) {
+  if (req.pass >= 0) return req.pass;
+  if (req.op == UF_DEFECT) return 0;
+  return (req.op == UF_FIND) ? 2 : 1;
+}
 
 // Lane fields are packed into one port, lane 0 in the low bits
 template <typename T>
@@ -628,6 +638,7 @@ class Bench {
     put_field(dut_->lane_b_k, lane, KIDX_W, req.b.k);
     put_field(dut_->lane_b_addr, lane, VERTEX_W, req.b.addr);
     put_field(dut_->lane_edge, lane, 3, req.edge);
+    put_field(dut_->lane_pass, lane, PASS_W, request_pass(req));
   }
 
   void put_peel(const Request& req) {

@@ -29,6 +29,7 @@ module uf_wrap
     input  logic [GROW_LANES-1:0][  KIDX_W-1:0] lane_b_k,
     input  logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_b_addr,
     input  logic [GROW_LANES-1:0][         2:0] lane_edge,
+    input  logic [GROW_LANES-1:0][  PASS_W-1:0] lane_pass,
     output logic [GROW_LANES-1:0]               lane_rsp_valid,
     output logic [GROW_LANES-1:0]               lane_member,
     output logic [GROW_LANES-1:0]               lane_defect,
@@ -45,6 +46,8 @@ module uf_wrap
     output logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_lowest_layer,
     output logic [GROW_LANES-1:0]               lane_joined,
     output logic [GROW_LANES-1:0][         2:0] lane_active_delta,
+    output logic [GROW_LANES-1:0]               lane_grow_active,
+    output logic [GROW_LANES-1:0][ LAYER_W-1:0] lane_low_defect,
 
     // peel find port
     input  logic                peel_valid,
@@ -68,7 +71,8 @@ module uf_wrap
     output logic [         2:0] peel_anchor_edge,
     output logic [ LAYER_W-1:0] peel_lowest_layer,
     output logic                peel_joined,
-    output logic [         2:0] peel_active_delta
+    output logic [         2:0] peel_active_delta,
+    output logic [ LAYER_W-1:0] peel_low_defect
 );
 
   cq_uf_if uf_if ();
@@ -102,6 +106,7 @@ module uf_wrap
       request.b.k        = lane_b_k[lane];
       request.b.addr     = lane_b_addr[lane];
       request.edge_index = cq_local_edge_e'(lane_edge[lane]);
+      request.pass       = lane_pass[lane];
     end
 
     assign uf_if.lane_req[lane]    = request;
@@ -123,6 +128,8 @@ module uf_wrap
     assign lane_lowest_layer[lane] = response.root.lowest_layer;
     assign lane_joined[lane]       = response.joined;
     assign lane_active_delta[lane] = response.active_delta;
+    assign lane_grow_active[lane]  = response.grow_active;
+    assign lane_low_defect[lane]   = response.root.low_defect;
   end
 
   assign uf_if.peel_valid        = peel_valid;
@@ -162,5 +169,6 @@ module uf_wrap
   assign peel_lowest_layer = peel_rsp.root.lowest_layer;
   assign peel_joined       = peel_rsp.joined;
   assign peel_active_delta = peel_rsp.active_delta;
+  assign peel_low_defect   = peel_rsp.root.low_defect;
 
 endmodule
