@@ -235,7 +235,10 @@ depends on them, and the reference model need not follow them.
   vertices that wait in the same cycle.
 - A union links the root of the smaller cluster under the larger one. On
   equal sizes the lower root stays the root.
-- Every find halves the path it walks.
+- A find halves the path it walks up to its end. A growth find ends at a
+  live root or at a child tagged with its pass, a halving write that would
+  skip a word tagged with the pass of its request is dropped, and a halving
+  write may be dropped on a busy bank.
 
 4 Peeling
 ---------

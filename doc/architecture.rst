@@ -365,7 +365,8 @@ the end of the walk.
 A walker reads the word of its cursor, halves the path, and takes a commit
 write to its cursor in place of a read still in flight. Its walk ends on the
 return of its last read, when the word is a live root or the operand is not
-a member. The end is handed to the side in that cycle, merged with the write
+a member. A growth find also ends on a child tagged with its pass, and the
+pass tag rules of section 6.2.1 apply to every walker and finished side. The end is handed to the side in that cycle, merged with the write
 slots of the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
 The walker is free from the next cycle as well, after the last read of its
 walk has returned, so no read of a finished walk can reach a new owner. A
@@ -1537,7 +1538,9 @@ carries the pass it belongs to (``pass`` in ``cq_uf_req_t``). Defect requests
 carry pass 0, the first pass is pass 1, and a union or boundary request
 carries the pass of its step. Wherever a rule below compares a tag with "its
 pass", it is the pass carried by the request, and the table holds no pass
-count of its own. Every table word gains the fields listed below.
+count of its own. The root table is built with these tags. Every table
+word holds ``pass_tag`` and ``start_active`` outside the root and child
+payload, and ``low_defect`` is still to be added to the root state.
 
 .. list-table:: Root table word fields added
    :header-rows: 1
@@ -1572,9 +1575,20 @@ shorten the chain. Hence ``G <= G_MAX = 4*(d-1)``, which is 64 at
 most ``G`` passes, and the checker asserts ``passes <= G <= G_MAX``, well
 below the 256 values of the tag.
 
+``cq_grow`` still runs the present strict phases, in which every find of
+pass ``s`` commits before the first union of step ``s``. A find of pass
+``s`` then never meets a word tagged ``s``, so the tags change no response.
+A union of step ``s`` drops a halving write over a word that an earlier
+union of the step tagged, which changes only the shape of the tree.
+
 The commit stage, the walkers and the finished sides apply the rules below,
 and peel finds ignore the tags. A commit needs one compare of ``pass_tag``
-with the request pass and a one-bit multiplexer.
+with the request pass and a one-bit multiplexer. A walker compares the tag
+of every word as it arrives from the bank or the write slots, beside the
+generation compare, and a finished side compares the tag of a write slot
+that names its vertex. A side that holds a child word has therefore already
+stopped on a tag of its pass, so the commit stage and the walker assignment
+compare no tag of a stored side.
 
 .. list-table:: Pass tag rules
    :header-rows: 1
@@ -2029,7 +2043,8 @@ built RTL shows. In the present design the first release comes at most about
 The planned schedule changes internal rules of Decoding Algorithm section 3.4
 and the release count of section 4.6. No record depends on them, and the
 reference model keeps single steps and its own order. The amendments listed
-below are made in that document when the RTL is built.
+below are made in that document when the RTL is built. The halving rule is
+made, as the root table applies the pass tags.
 
 .. list-table:: Amendments to Decoding Algorithm
    :header-rows: 1

@@ -30,6 +30,11 @@ module cq_uf_check
     input logic         [  UF_ENTRY_W:0]                 count,
     input logic                                          commit,
     input cq_uf_req_t                                    head_req,
+    input logic                                          head_growth,
+    input logic                                          head_tagged,
+    input cq_uf_rsp_t                                    head_rsp,
+    input logic         [  UF_PORTS-1:0]                 group_tagged,
+    input logic         [  UF_SIDES-1:0]                 side_match,
     input cq_uf_write_t [           1:0]                 writes,
     input logic         [  UF_SIDES-1:0][  VERTEX_W-1:0] side_vertex,
     input logic         [  UF_SIDES-1:0]                 side_root,
@@ -45,7 +50,9 @@ module cq_uf_check
     input cq_uf_word_t  [  UF_SIDES-1:0]                 side_word,
     input logic         [  UF_BANKS-1:0]                 bank_write_valid,
     input logic         [  UF_BANKS-1:0][  VERTEX_W-1:0] bank_write_vertex,
-    input cq_uf_word_t  [  UF_BANKS-1:0]                 bank_write_data
+    input cq_uf_word_t  [  UF_BANKS-1:0]                 bank_write_data,
+    input logic         [  UF_BANKS-1:0][  VERTEX_W-1:0] halve_addr,
+    input cq_uf_word_t  [  UF_BANKS-1:0]                 halve_word
 );
   localparam int SideA = 0;
   localparam int SideB = 1;
@@ -396,6 +403,7 @@ module cq_uf_check
     if (uf_live(seen, tag) != uf_live(stored, tag)) return 1'b0;
     if (!uf_live(stored, tag)) return 1'b1;
     if (seen.root != stored.root) return 1'b0;
+    if (seen.pass_tag != stored.pass_tag || seen.start_active != stored.start_active) return 1'b0;
     return !stored.root || (seen.payload.state == stored.payload.state
                             && seen.defect == stored.defect);
   endfunction
@@ -482,9 +490,133 @@ module cq_uf_check
     })
     else $error("active_delta %0d out of range", rsp[port].active_delta);
 
+    logic answered_tagged;
+
+    always_ff @(posedge clk) begin
+      answered_tagged <= 1'b0;
+      for (int slot = 0; slot < UF_PORTS; slot++) begin
+        if (group_take[slot] && group_tagged[slot] && int'(group_port[slot]) == port)
+          answered_tagged <= 1'b1;
+      end
+    end
+
+    // The root fields of a find ended on a tagged child are undefined
     member_has_root :
-    assert property (rsp_valid[port] && rsp[port].member |-> rsp[port].root.size != '0)
+    assert property (rsp_valid[port] && rsp[port].member && !answered_tagged
+                     |-> rsp[port].root.size != '0)
     else $error("member response with an empty cluster");
+
+    if (port == UF_PEEL_PORT) begin : g_peel
+      peel_ignores_tags :
+      assert property (!(rsp_valid[port] && answered_tagged))
+      else $error("peel find ended on a tagged child");
+    end
+  end
+
+  // ===========================================================================
+  // Pass tags
+  // ===========================================================================
+
+  function automatic logic start_of(input cq_uf_word_t word, input cq_uf_state_t state,
+                                    input logic [PASS_W-1:0] pass);
+    if (word.pass_tag == pass) return word.start_active;
+    return uf_active(state);
+  endfunction
+
+  // A growth find at the head that holds a child word has stopped on a tag
+  // of its own pass, and it answers with the start bit of that word
+  head_child_tagged :
+  assert property (count != '0 && side_done[SideA] && !side_forward[SideA]
+                   && uf_live(side_current[SideA], generation) && !side_current[SideA].root
+                   |-> head_growth && head_req.op == UF_FIND
+                   && side_current[SideA].pass_tag == head_req.pass)
+  else $error("side a at the head holds vertex %0d as a child of pass %0d, request pass %0d",
+              side_vertex[SideA], side_current[SideA].pass_tag, head_req.pass);
+
+  tagged_find_answer :
+  assert property (commit && head_tagged
+                   |-> head_req.op == UF_FIND && head_rsp.member
+                   && side_current[SideA].pass_tag == head_req.pass
+                   && head_rsp.grow_active == side_current[SideA].start_active)
+  else $error("find of pass %0d on tagged vertex %0d answered grow_active %0b, start bit %0b",
+              head_req.pass, side_vertex[SideA], head_rsp.grow_active,
+              side_current[SideA].start_active);
+
+  // A find on a root reports its activity, unless it is a growth find and
+  // the root has been changed in its own pass
+  root_find_answer :
+  assert property (commit && head_req.op == UF_FIND && side_root[SideA]
+                   |-> head_rsp.grow_active == ((head_growth
+                                                 && side_current[SideA].pass_tag == head_req.pass)
+                                                ? side_current[SideA].start_active
+                                                : uf_active(side_state[SideA])))
+  else $error("find of pass %0d on root %0d answered grow_active %0b", head_req.pass,
+              side_vertex[SideA], head_rsp.grow_active);
+
+  // The pass match that a side took on arrival still holds for its word
+  for (genvar side = 0; side < UF_SIDES; side++) begin : g_match
+    side_match_current :
+    assert property (count != '0 && side_needed[side] && side_done[side]
+                     && uf_live(side_current[side], generation)
+                     |-> side_match[side] == (side_current[side].pass_tag == head_req.pass))
+    else $error("side %0d at the head holds a stale pass match", side);
+  end
+
+  // Every word a commit writes carries the pass of its request. A defect
+  // starts active, a joining vertex inactive, and a root keeps the start
+  // bit of the first commit of the pass on it.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_pass
+    written_with_pass :
+    assert property (commit |=> !writes[slot].valid || writes[slot].word.pass_tag == $past(
+        head_req.pass
+    ))
+    else $error("write slot %0d tagged %0d, request pass %0d", slot, writes[slot].word.pass_tag,
+                $past(head_req.pass));
+  end
+
+  defect_starts_active :
+  assert property (commit && head_req.op == UF_DEFECT |=> writes[0].word.start_active)
+  else $error("defect word written without its start bit");
+
+  join_starts_inactive :
+  assert property (commit && head_req.op == UF_UNION && side_root[SideA]
+                   && !uf_live(side_current[SideB], generation)
+                   |=> !writes[0].word.start_active && writes[1].word.start_active == $past(
+      start_of(side_current[SideA], side_state[SideA], head_req.pass)
+  ))
+  else $error("joining union wrote start bits %0b and %0b", writes[0].word.start_active,
+              writes[1].word.start_active);
+
+  link_keeps_start :
+  assert property (link |=> writes[0].word.start_active == $past(
+      a_wins ? start_of(side_current[SideB], side_state[SideB], head_req.pass)
+             : start_of(side_current[SideA], side_state[SideA], head_req.pass)
+  ) && writes[1].word.start_active == $past(
+      a_wins ? start_of(side_current[SideA], side_state[SideA], head_req.pass)
+             : start_of(side_current[SideB], side_state[SideB], head_req.pass)
+  ))
+  else $error("link wrote start bits %0b and %0b", writes[0].word.start_active,
+              writes[1].word.start_active);
+
+  boundary_keeps_start :
+  assert property (commit && head_req.op == UF_BOUNDARY && side_root[SideA]
+                   |=> writes[0].word.start_active == $past(
+      start_of(side_current[SideA], side_state[SideA], head_req.pass)
+  ))
+  else $error("boundary wrote start bit %0b", writes[0].word.start_active);
+
+  // A halving write keeps the tags of the child it rewrites
+  for (genvar bank = 0; bank < UF_BANKS; bank++) begin : g_halve_tags
+    cq_uf_word_t stored;
+
+    assign stored = image(halve_addr[bank]);
+
+    halving_keeps_tags :
+    assert property (halve_valid[bank] |-> uf_live(stored, generation) && !stored.root
+                     && halve_word[bank].pass_tag == stored.pass_tag
+                     && halve_word[bank].start_active == stored.start_active
+                     && halve_word[bank].defect == stored.defect)
+    else $error("halving write to vertex %0d changes its tags", halve_addr[bank]);
   end
 
   // ===========================================================================
@@ -496,6 +628,12 @@ module cq_uf_check
 
   equal_size_link :
   cover property (link && side_state[SideA].size == side_state[SideB].size);
+
+  find_on_tagged_child :
+  cover property (commit && head_tagged);
+
+  tagged_find_in_group :
+  cover property (|(group_take & group_tagged & ~UF_PORTS'(1)));
 
   all_ports_waiting :
   cover property (&port_valid);
@@ -529,6 +667,11 @@ bind cq_uf cq_uf_check u_uf_check (
     .count            (count),
     .commit           (head_commit),
     .head_req         (entry_req[head]),
+    .head_growth      (entry_pass[head].growth),
+    .head_tagged      (head_tagged),
+    .head_rsp         (head_rsp),
+    .group_tagged     (group_tagged),
+    .side_match       (u_commit.match),
     .writes           (writes),
     .side_vertex      (u_commit.side_vertex),
     .side_root        (u_commit.root),
@@ -544,5 +687,7 @@ bind cq_uf cq_uf_check u_uf_check (
     .side_word        (u_commit.side_word),
     .bank_write_valid (bank_write_valid),
     .bank_write_vertex(bank_write_vertex),
-    .bank_write_data  (bank_write_data)
+    .bank_write_data  (bank_write_data),
+    .halve_addr       (halve_addr),
+    .halve_word       (halve_word)
 );

@@ -26,6 +26,7 @@ module cq_uf_pool_check
     input cq_uf_word_t  [      UF_POOL-1:0]                 walker_word,
     input logic         [      UF_POOL-1:0]                 walker_start_defect,
     input logic         [      UF_POOL-1:0]                 walker_at_start,
+    input logic         [      UF_POOL-1:0]                 walker_match,
     input logic         [      UF_POOL-1:0][  VERTEX_W-1:0] walker_current,
     input logic         [      UF_POOL-1:0]                 walker_request,
     input logic         [      UF_POOL-1:0][ UF_BANK_W-1:0] walker_bank,
@@ -43,7 +44,8 @@ module cq_uf_pool_check
     input logic         [UF_SIDE_COUNT-1:0][  VERTEX_W-1:0] table_vertex,
     input cq_uf_word_t  [UF_SIDE_COUNT-1:0]                 table_word,
     input logic         [UF_SIDE_COUNT-1:0]                 table_start_defect,
-    input logic         [UF_SIDE_COUNT-1:0]                 table_at_start
+    input logic         [UF_SIDE_COUNT-1:0]                 table_at_start,
+    input logic         [UF_SIDE_COUNT-1:0]                 table_match
 );
   localparam int CountW = $clog2(VERTEX_MAX + 1);
 
@@ -105,7 +107,8 @@ module cq_uf_pool_check
           vertex: walker_vertex[walker],
           word: walker_word[walker],
           start_defect: walker_start_defect[walker],
-          at_start: walker_at_start[walker]
+          at_start: walker_at_start[walker],
+          pass_match: walker_match[walker]
       };
     end
 
@@ -119,7 +122,8 @@ module cq_uf_pool_check
                      && table_vertex[ended_side] == ended_found.vertex
                      && table_word[ended_side] == ended_found.word
                      && table_start_defect[ended_side] == ended_found.start_defect
-                     && table_at_start[ended_side] == ended_found.at_start)
+                     && table_at_start[ended_side] == ended_found.at_start
+                     && table_match[ended_side] == ended_found.pass_match)
     else $error("side %0d did not take the end of walker %0d", ended_side, walker);
   end
 
@@ -443,6 +447,7 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .walker_word        (walker_word),
     .walker_start_defect(walker_start_defect),
     .walker_at_start    (walker_at_start),
+    .walker_match       (walker_match),
     .walker_current     (walker_current),
     .walker_request     (walker_request),
     .walker_bank        (walker_bank),
@@ -460,5 +465,6 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .table_vertex       (side_vertex),
     .table_word         (side_word),
     .table_start_defect (side_start_defect),
-    .table_at_start     (side_at_start)
+    .table_at_start     (side_at_start),
+    .table_match        (side_match)
 );

@@ -290,6 +290,7 @@ module cq_grow_datapath
         .clk            (clk),
         .rst_n          (rst_n),
         .scan           (scan),
+        .pass           (PASS_W'(step)),
         .load_valid     (lane_load_valid[lane]),
         .load_vertex    (load_vertex),
         .load_ready     (lane_load_ready[lane]),

@@ -9,6 +9,7 @@ module cq_grow_lane
     input logic clk,
     input logic rst_n,
     input logic scan,
+    input logic [PASS_W-1:0] pass,
 
     // defect load
     input  logic       load_valid,
@@ -34,7 +35,7 @@ module cq_grow_lane
     input  logic       uf_ready,
     output cq_uf_req_t uf_req,
     input  logic       uf_rsp_valid,
-    // Growth reads only the activity of the root and the delta
+    // Growth reads only the activity, the join flag and the delta
     /* verilator lint_off UNUSEDSIGNAL */
     input  cq_uf_rsp_t uf_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -156,6 +157,7 @@ module cq_grow_lane
       req_load                 = 1'b1;
       req_next.op              = UF_FIND;
       req_next.a               = pop_vertex;
+      req_next.pass            = pass;
       request_push_data.op     = UF_FIND;
       request_push_data.vertex = pop_vertex;
     end else if (link_take) begin
@@ -164,6 +166,7 @@ module cq_grow_lane
       req_next.a               = link_a;
       req_next.b               = link_b;
       req_next.edge_index      = link_index;
+      req_next.pass            = pass;
       request_push_data.op     = req_next.op;
       request_push_data.vertex = link_b;
     end
@@ -212,7 +215,7 @@ module cq_grow_lane
   assign rsp_find = uf_rsp_valid && (request_pop_data.op == UF_FIND);
   assign rsp_link   = uf_rsp_valid
       && ((request_pop_data.op == UF_UNION) || (request_pop_data.op == UF_BOUNDARY));
-  assign rsp_active = uf_rsp.member && uf_rsp.root.parity && !uf_rsp.root.boundary;
+  assign rsp_active = uf_rsp.grow_active;
 
   assign delta_valid = uf_rsp_valid;
   assign delta = uf_rsp.active_delta;

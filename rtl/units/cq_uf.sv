@@ -93,6 +93,7 @@ module cq_uf
   assign port_req[UF_PEEL_PORT].a = uf_if.peel_vertex;
   assign port_req[UF_PEEL_PORT].b = '0;
   assign port_req[UF_PEEL_PORT].edge_index = EDGE_NW;
+  assign port_req[UF_PEEL_PORT].pass = '0;
   assign uf_if.peel_ready = port_ready[UF_PEEL_PORT];
 
   // Every port is ready while the table has room for all of them, so ready
@@ -118,11 +119,13 @@ module cq_uf
   // Request table
   // ===========================================================================
 
-  cq_uf_req_t [UF_ENTRIES-1:0]                entry_req;
-  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_port;
-  logic       [UF_ENTRIES-1:0]                entry_load;
-  cq_uf_req_t [UF_ENTRIES-1:0]                entry_load_req;
-  logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_load_port;
+  cq_uf_req_t  [UF_ENTRIES-1:0]                entry_req;
+  logic        [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_port;
+  cq_uf_pass_t [UF_ENTRIES-1:0]                entry_pass;
+  logic        [UF_ENTRIES-1:0]                entry_load;
+  cq_uf_req_t  [UF_ENTRIES-1:0]                entry_load_req;
+  logic        [UF_ENTRIES-1:0][UF_PORT_W-1:0] entry_load_port;
+  cq_uf_pass_t [UF_ENTRIES-1:0]                entry_load_pass;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,12 +143,16 @@ module cq_uf
     entry_load      = '0;
     entry_load_req  = '0;
     entry_load_port = '0;
+    entry_load_pass = '0;
     for (int entry = 0; entry < UF_ENTRIES; entry++) begin
       for (int port = 0; port < UF_PORTS; port++) begin
         if (port_fire[port] && (port_slot[port] == UF_ENTRY_W'(entry))) begin
-          entry_load[entry]      = 1'b1;
-          entry_load_req[entry]  = port_req[port];
-          entry_load_port[entry] = UF_PORT_W'(port);
+          entry_load[entry]             = 1'b1;
+          entry_load_req[entry]         = port_req[port];
+          entry_load_port[entry]        = UF_PORT_W'(port);
+          entry_load_pass[entry].lane   = (port != UF_PEEL_PORT);
+          entry_load_pass[entry].growth = (port != UF_PEEL_PORT) && (port_req[port].op == UF_FIND);
+          entry_load_pass[entry].pass   = port_req[port].pass;
         end
       end
     end
@@ -156,6 +163,7 @@ module cq_uf
       if (entry_load[entry]) begin
         entry_req[entry]  <= entry_load_req[entry];
         entry_port[entry] <= entry_load_port[entry];
+        entry_pass[entry] <= entry_load_pass[entry];
       end
     end
   end
@@ -170,6 +178,7 @@ module cq_uf
   cq_uf_word_t  [UF_SIDE_COUNT-1:0]                side_word;
   logic         [UF_SIDE_COUNT-1:0]                side_start_defect;
   logic         [UF_SIDE_COUNT-1:0]                side_at_start;
+  logic         [UF_SIDE_COUNT-1:0]                side_match;
   logic         [UF_SIDE_COUNT-1:0]                side_given;
   logic         [UF_SIDE_COUNT-1:0]                side_handoff;
   logic         [   UF_ENTRIES-1:0]                entry_retire;
@@ -198,6 +207,7 @@ module cq_uf
           .rst_n        (rst_n),
           .generation   (generation),
           .writes       (writes),
+          .request      (entry_pass[entry]),
           .load         (entry_load[entry]),
           .needed       (needed),
           .given        (side_given[Index]),
@@ -212,6 +222,7 @@ module cq_uf
       assign side_word[Index]         = found.word;
       assign side_start_defect[Index] = found.start_defect;
       assign side_at_start[Index]     = found.at_start;
+      assign side_match[Index]        = found.pass_match;
     end
   end
 
@@ -224,6 +235,7 @@ module cq_uf
   logic         [ UF_POOL-1:0][UF_ENTRY_W-1:0] walker_owner;
   logic         [ UF_POOL-1:0]                 walker_owner_side;
   logic         [ UF_POOL-1:0][ UF_SIDE_W-1:0] walker_start_side;
+  cq_uf_pass_t  [ UF_POOL-1:0]                 walker_start_pass;
   logic         [ UF_POOL-1:0]                 walker_request;
   logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_current;
   logic         [ UF_POOL-1:0][ UF_BANK_W-1:0] walker_bank;
@@ -242,6 +254,7 @@ module cq_uf
   cq_uf_word_t  [ UF_POOL-1:0]                 walker_word;
   logic         [ UF_POOL-1:0]                 walker_start_defect;
   logic         [ UF_POOL-1:0]                 walker_at_start;
+  logic         [ UF_POOL-1:0]                 walker_match;
   logic         [ UF_POOL-1:0]                 walker_busy;
   logic         [UF_ENTRY_W:0]                 assign_offset;
 
@@ -278,6 +291,7 @@ module cq_uf
         .generation  (generation),
         .start       (walker_start[walker]),
         .start_vertex(walker_start_vertex[walker]),
+        .start_pass  (walker_start_pass[walker]),
         .busy        (walker_busy[walker]),
         .read_request(walker_request[walker]),
         .current     (walker_current[walker]),
@@ -301,6 +315,7 @@ module cq_uf
     assign walker_word[walker]         = walker_result[walker].word;
     assign walker_start_defect[walker] = walker_result[walker].start_defect;
     assign walker_at_start[walker]     = walker_result[walker].at_start;
+    assign walker_match[walker]        = walker_result[walker].pass_match;
   end
 
   // ===========================================================================
@@ -314,13 +329,15 @@ module cq_uf
       .count              (count),
       .commit_count       (commit_count),
       .entry_req          (entry_req),
+      .entry_pass         (entry_pass),
       .side_state         (side_state),
       .walker_busy        (walker_busy),
       .assign_offset      (assign_offset),
       .side_given         (side_given),
       .walker_start       (walker_start),
       .walker_start_vertex(walker_start_vertex),
-      .walker_start_side  (walker_start_side)
+      .walker_start_side  (walker_start_side),
+      .walker_start_pass  (walker_start_pass)
   );
 
   cq_uf_schedule u_schedule (
@@ -344,15 +361,17 @@ module cq_uf
   );
 
   // One halving write per bank and cycle, the rest are dropped. A halving
-  // word is always a child word of this generation, so only its defect bit
-  // and parent are selected and the word is built again here.
-  logic        [UF_BANKS-1:0]               halve_valid;
-  logic        [UF_BANKS-1:0][VERTEX_W-1:0] halve_addr;
-  logic        [UF_BANKS-1:0][  VERTEX_W:0] halve_link;
-  cq_uf_word_t [UF_BANKS-1:0]               halve_word;
+  // word is always a child word of this generation, so only its defect bit,
+  // tags and parent are selected and the word is built again here.
+  localparam int HalveLinkW = 1 + PASS_W + 1 + VERTEX_W;
+
+  logic        [UF_BANKS-1:0]                 halve_valid;
+  logic        [UF_BANKS-1:0][  VERTEX_W-1:0] halve_addr;
+  logic        [UF_BANKS-1:0][HalveLinkW-1:0] halve_link;
+  cq_uf_word_t [UF_BANKS-1:0]                 halve_word;
   // Dropped halving writes are only counted by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [UF_BANKS-1:0]               halve_accept;
+  logic        [UF_BANKS-1:0]                 halve_accept;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -366,11 +385,18 @@ module cq_uf
           halve_valid[bank] = 1'b1;
           halve_addr[bank]  = walker_halve_addr[walker];
           halve_link[bank]  = {walker_halve_word[walker].defect,
+                               walker_halve_word[walker].pass_tag,
+                               walker_halve_word[walker].start_active,
                                walker_halve_word[walker].payload.link.parent};
         end
       end
-      halve_word[bank] = halve_valid[bank] ? uf_child_word(
-          generation, halve_link[bank][VERTEX_W], halve_link[bank][VERTEX_W-1:0]) : '0;
+      halve_word[bank] = '0;
+      if (halve_valid[bank]) begin
+        halve_word[bank] = uf_child_word(generation, halve_link[bank][HalveLinkW-1],
+                                         halve_link[bank][VERTEX_W-1:0]);
+        halve_word[bank].pass_tag     = halve_link[bank][VERTEX_W+1+:PASS_W];
+        halve_word[bank].start_active = halve_link[bank][VERTEX_W];
+      end
     end
   end
 
@@ -425,6 +451,7 @@ module cq_uf
   cq_uf_rsp_t                 head_rsp;
   logic       [UF_SIDE_W-1:0] head_side;
   logic       [ UF_SIDES-1:0] head_done;
+  logic                       head_tagged;
 
   assign head_side = {head, 1'b0};
   assign head_done = {side_state[head_side+1] == SIDE_DONE, side_state[head_side] == SIDE_DONE};
@@ -435,11 +462,14 @@ module cq_uf
       .generation       (generation),
       .head_valid       (count != '0),
       .head_req         (entry_req[head]),
+      .head_growth      (entry_pass[head].growth),
       .side_done        (head_done),
       .side_vertex      (side_vertex[head_side+:UF_SIDES]),
       .side_word        (side_word[head_side+:UF_SIDES]),
       .start_defect     (side_start_defect[head_side]),
+      .side_match       (side_match[head_side+:UF_SIDES]),
       .commit           (head_commit),
+      .tagged_end       (head_tagged),
       .writes           (writes),
       .bank_write_valid (bank_write_valid),
       .bank_write_vertex(bank_write_vertex),
@@ -454,11 +484,16 @@ module cq_uf
   logic       [UF_PORTS-1:0][UF_PORT_W-1:0] group_port;
   cq_uf_rsp_t [UF_PORTS-1:0]                group_rsp;
   logic       [UF_PORTS-1:0]                group_find;
+  // Finds ended on a tagged child are only marked for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [UF_PORTS-1:0]                group_tagged;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign group_take[0] = head_commit;
   assign group_port[0] = entry_port[head];
   assign group_rsp[0]  = head_rsp;
   assign group_find[0] = (entry_req[head].op == UF_FIND);
+  assign group_tagged[0] = head_tagged;
 
   for (genvar slot = 1; slot < UF_PORTS; slot++) begin : g_group
     logic        [UF_ENTRY_W-1:0] entry;
@@ -468,6 +503,8 @@ module cq_uf
     logic        [  VERTEX_W-1:0] vertex;
     cq_uf_word_t                  word;
     logic                         live;
+    logic                         match;
+    logic                         tag_stop;
     logic                         settled;
     logic                         repeated;
 
@@ -479,15 +516,21 @@ module cq_uf
 
     // Forwarding as at the head, from the writes of the previous commit
     always_comb begin
-      word = side_word[side];
+      word  = side_word[side];
+      match = side_match[side];
       for (int write = 0; write < 2; write++) begin
-        if (writes[write].valid && (writes[write].addr == vertex)) word = writes[write].word;
+        if (writes[write].valid && (writes[write].addr == vertex)) begin
+          word  = writes[write].word;
+          match = (writes[write].word.pass_tag == entry_pass[entry].pass);
+        end
       end
     end
 
     assign live = uf_live(word, generation);
+    assign tag_stop = entry_pass[entry].growth && live && !word.root && match;
     assign group_find[slot] = (op == UF_FIND);
-    assign settled = (side_state[side] == SIDE_DONE) && (!live || word.root);
+    assign group_tagged[slot] = tag_stop;
+    assign settled = (side_state[side] == SIDE_DONE) && (!live || word.root || tag_stop);
     assign group_port[slot] = entry_port[entry];
 
     always_comb begin
@@ -511,7 +554,8 @@ module cq_uf
         group_rsp[slot].root.boundary = word.payload.state.boundary;
         group_rsp[slot].root.anchor = word.payload.state.anchor;
         group_rsp[slot].root.lowest_layer = word.payload.state.lowest_layer;
-        group_rsp[slot].grow_active = uf_active(word.payload.state);
+        group_rsp[slot].grow_active = (entry_pass[entry].growth && match) ? word.start_active
+                                    : uf_active(word.payload.state);
       end
     end
   end

@@ -11,11 +11,14 @@ module cq_uf_commit
     input  logic         [UF_TAG_W-1:0]               generation,
     input  logic                                      head_valid,
     input  cq_uf_req_t                                head_req,
+    input  logic                                      head_growth,
     input  logic         [UF_SIDES-1:0]               side_done,
     input  logic         [UF_SIDES-1:0][VERTEX_W-1:0] side_vertex,
     input  cq_uf_word_t  [UF_SIDES-1:0]               side_word,
     input  logic                                      start_defect,
+    input  logic         [UF_SIDES-1:0]               side_match,
     output logic                                      commit,
+    output logic                                      tagged_end,
     output cq_uf_write_t [         1:0]               writes,
     output logic         [UF_BANKS-1:0]               bank_write_valid,
     output logic         [UF_BANKS-1:0][VERTEX_W-1:0] bank_write_vertex,
@@ -25,12 +28,6 @@ module cq_uf_commit
 
   localparam int SideA = 0;
   localparam int SideB = 1;
-
-  // The pass of a request is not read by the commit stage yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pass_unused;
-  assign pass_unused = ^head_req.pass;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Write slots
@@ -69,6 +66,8 @@ module cq_uf_commit
   // what lets unions on one root commit back to back.
   cq_uf_word_t  [UF_SIDES-1:0] current;
   logic         [UF_SIDES-1:0] forward_hit;
+  logic         [UF_SIDES-1:0] match;
+  logic         [UF_SIDES-1:0] tag_stop;
   logic         [UF_SIDES-1:0] live;
   logic         [UF_SIDES-1:0] root;
   logic         [UF_SIDES-1:0] stale;
@@ -77,22 +76,26 @@ module cq_uf_commit
 
   // A side whose walked root was linked under another root is stale. Its
   // walker follows the new parent from the next cycle, so the union waits and
-  // commits on the root it finds then.
+  // commits on the root it finds then. A growth find stops instead on a
+  // child of its own pass, also one taken from a write slot.
   always_comb begin
     for (int side = 0; side < UF_SIDES; side++) begin
       current[side]     = side_word[side];
       forward_hit[side] = 1'b0;
+      match[side]       = side_match[side];
       for (int slot = 0; slot < 2; slot++) begin
         if (writes[slot].valid && (writes[slot].addr == side_vertex[side])) begin
           current[side]     = writes[slot].word;
           forward_hit[side] = 1'b1;
+          match[side]       = (writes[slot].word.pass_tag == head_req.pass);
         end
       end
-      live[side]    = uf_live(current[side], generation);
-      root[side]    = live[side] && current[side].root;
-      stale[side]   = live[side] && !current[side].root;
-      settled[side] = side_done[side] && !stale[side];
-      state[side]   = current[side].payload.state;
+      live[side]     = uf_live(current[side], generation);
+      root[side]     = live[side] && current[side].root;
+      tag_stop[side] = head_growth && live[side] && !current[side].root && match[side];
+      stale[side]    = live[side] && !current[side].root && !tag_stop[side];
+      settled[side]  = side_done[side] && !stale[side];
+      state[side]    = current[side].payload.state;
     end
   end
 
@@ -121,6 +124,7 @@ module cq_uf_commit
   end
 
   assign commit = head_valid && ready && !split;
+  assign tagged_end = tag_stop[SideA];
 
   // New singleton
   always_comb begin
@@ -261,6 +265,48 @@ module cq_uf_commit
     endcase
 
     rsp.grow_active = rsp.member && rsp.root.parity && !rsp.root.boundary;
+
+    // A growth find reports the start bit of an end word of its own pass
+    if (tag_stop[SideA]) begin
+      rsp.member = 1'b1;
+      rsp.defect = a_defect;
+    end
+    if (head_growth && live[SideA] && match[SideA]) begin
+      rsp.grow_active = current[SideA].start_active;
+    end
+  end
+
+  // ===========================================================================
+  // Pass tags
+  // ===========================================================================
+
+  // The first commit of a pass on a root keeps the activity the root had
+  // before it, and later commits of the pass carry that bit on. Both words of
+  // a link keep the start bit of their own cluster.
+  logic         [UF_SIDES-1:0] start;
+  logic         [         1:0] slot_start;
+  cq_uf_write_t [         1:0] writes_tagged;
+
+  always_comb begin
+    for (int side = 0; side < UF_SIDES; side++) begin
+      start[side] = match[side] ? current[side].start_active : uf_active(state[side]);
+    end
+
+    unique case (head_req.op)
+      UF_DEFECT: slot_start = 2'b01;
+      UF_UNION: begin
+        if (!live[SideB]) slot_start = {start[SideA], 1'b0};
+        else if (a_wins) slot_start = {start[SideA], start[SideB]};
+        else slot_start = {start[SideB], start[SideA]};
+      end
+      default: slot_start = {1'b0, start[SideA]};
+    endcase
+
+    writes_tagged = writes_next;
+    for (int slot = 0; slot < 2; slot++) begin
+      writes_tagged[slot].word.pass_tag     = head_req.pass;
+      writes_tagged[slot].word.start_active = slot_start[slot];
+    end
   end
 
   // ===========================================================================
@@ -276,8 +322,8 @@ module cq_uf_commit
         writes[0].valid <= 1'b1;
         writes[1].valid <= 1'b0;
       end else if (commit) begin
-        writes[0].valid <= writes_next[0].valid;
-        writes[1].valid <= writes_next[1].valid;
+        writes[0].valid <= writes_tagged[0].valid;
+        writes[1].valid <= writes_tagged[1].valid;
       end else begin
         writes[0].valid <= 1'b0;
         writes[1].valid <= 1'b0;
@@ -290,10 +336,10 @@ module cq_uf_commit
       writes[0].addr <= writes[1].addr;
       writes[0].word <= writes[1].word;
     end else if (commit) begin
-      writes[0].addr <= writes_next[0].addr;
-      writes[0].word <= writes_next[0].word;
-      writes[1].addr <= writes_next[1].addr;
-      writes[1].word <= writes_next[1].word;
+      writes[0].addr <= writes_tagged[0].addr;
+      writes[0].word <= writes_tagged[0].word;
+      writes[1].addr <= writes_tagged[1].addr;
+      writes[1].word <= writes_tagged[1].word;
     end
   end
 

@@ -112,11 +112,15 @@ package cq_uf_pkg;
     cq_uf_link_t  link;
   } cq_uf_payload_t;
 
+  // The pass tag and start bit belong to roots and children alike, so they
+  // stay outside the payload
   typedef struct packed {
     logic                member;
     logic [UF_TAG_W-1:0] tag;
     logic                defect;
     logic                root;
+    logic [PASS_W-1:0]   pass_tag;
+    logic                start_active;
     cq_uf_payload_t      payload;
   } cq_uf_word_t;
 
@@ -129,12 +133,22 @@ package cq_uf_pkg;
     cq_uf_word_t         word;
   } cq_uf_write_t;
 
-  // End of a walk as a side holds it
+  // Pass of a request as its walkers and sides compare it. Only lane
+  // requests obey the tags, and only a lane find stops at a tagged child.
+  typedef struct packed {
+    logic              lane;
+    logic              growth;
+    logic [PASS_W-1:0] pass;
+  } cq_uf_pass_t;
+
+  // End of a walk as a side holds it. The pass match is taken when the word
+  // arrives, so no stored word is compared again.
   typedef struct packed {
     logic [VERTEX_W-1:0] vertex;
     cq_uf_word_t         word;
     logic                start_defect;
     logic                at_start;
+    logic                pass_match;
   } cq_uf_found_t;
 
   typedef enum logic [1:0] {
@@ -192,10 +206,13 @@ package cq_uf_pkg;
 
   // A found end follows the commit writes. A root word replaces its word,
   // and a child word moves it to the parent, whose root word the same commit
-  // writes in the other slot.
+  // writes in the other slot. A growth find stays on a child tagged with its
+  // own pass, which keeps the activity its cluster had at the start of the
+  // step.
   function automatic cq_uf_found_t uf_follow(input cq_uf_found_t found,
                                              input cq_uf_write_t [1:0] writes,
-                                             input logic [UF_TAG_W-1:0] generation);
+                                             input logic [UF_TAG_W-1:0] generation,
+                                             input cq_uf_pass_t request);
     cq_uf_found_t result;
     result = found;
     for (int slot = 0; slot < 2; slot++) begin
@@ -203,12 +220,15 @@ package cq_uf_pkg;
         if (found.at_start) begin
           result.start_defect = uf_live(writes[slot].word, generation) && writes[slot].word.defect;
         end
-        if (writes[slot].word.root) begin
-          result.word = writes[slot].word;
+        if (writes[slot].word.root
+            || (request.growth && (writes[slot].word.pass_tag == request.pass))) begin
+          result.word       = writes[slot].word;
+          result.pass_match = (writes[slot].word.pass_tag == request.pass);
         end else begin
-          result.vertex   = writes[slot].word.payload.link.parent;
-          result.word     = writes[1-slot].word;
-          result.at_start = 1'b0;
+          result.vertex     = writes[slot].word.payload.link.parent;
+          result.word       = writes[1-slot].word;
+          result.at_start   = 1'b0;
+          result.pass_match = (writes[1-slot].word.pass_tag == request.pass);
         end
       end
     end

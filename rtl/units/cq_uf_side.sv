@@ -10,6 +10,7 @@ module cq_uf_side
     input  logic                        rst_n,
     input  logic         [UF_TAG_W-1:0] generation,
     input  cq_uf_write_t [         1:0] writes,
+    input  cq_uf_pass_t                 request,
     input  logic                        load,
     input  logic                        needed,
     input  logic                        given,
@@ -46,10 +47,11 @@ module cq_uf_side
 
   // A finished side compares its vertex with the write slots instead of
   // walking again, so a union behind another one on the same root needs no
-  // new read.
+  // new read. A growth find that sees its end linked by a union of its own
+  // pass stays on the child word.
   always_ff @(posedge clk) begin
     if (state == SIDE_WALK && handoff) found <= handoff_found;
-    else if (state == SIDE_DONE) found <= uf_follow(found, writes, generation);
+    else if (state == SIDE_DONE) found <= uf_follow(found, writes, generation, request);
   end
 
 endmodule

@@ -13,6 +13,7 @@ module cq_uf_walker
     input  logic         [UF_TAG_W-1:0]                generation,
     input  logic                                       start,
     input  logic         [VERTEX_W-1:0]                start_vertex,
+    input  cq_uf_pass_t                                start_pass,
     output logic                                       busy,
     output logic                                       read_request,
     output logic         [VERTEX_W-1:0]                current,
@@ -37,6 +38,7 @@ module cq_uf_walker
   // ===========================================================================
 
   cq_uf_walk_e                 state;
+  cq_uf_pass_t                 request;
   logic                        start_defect;
   logic        [ VERTEX_W-1:0] cursor;
   cq_uf_word_t                 held;
@@ -44,6 +46,9 @@ module cq_uf_walker
   logic                        halving;
   logic        [ VERTEX_W-1:0] previous;
   logic                        previous_defect;
+  logic        [   PASS_W-1:0] previous_tag;
+  logic                        previous_start;
+  logic                        held_match;
   logic                        first;
   logic                        at_start;
   logic        [UF_BANK_W-1:0] bank;
@@ -68,6 +73,8 @@ module cq_uf_walker
   logic        returned;
   cq_uf_word_t observed;
   logic        observed_live;
+  logic        observed_match;
+  logic        tag_stop;
   logic        descend;
 
   always_comb begin
@@ -90,19 +97,38 @@ module cq_uf_walker
   ));
   assign returned = (state == WALK_WAIT) && return_valid[bank] && (return_id[bank] == leader);
 
+  // The pass tag is compared beside the generation tag of the same word, so
+  // the stop adds no level to the return path. A held word keeps the result
+  // of its compare.
   always_comb begin
-    if (snoop_hit) observed = snoop_word;
-    else if (known) observed = held;
-    else observed = return_word[bank];
+    if (snoop_hit) begin
+      observed       = snoop_word;
+      observed_match = (snoop_word.pass_tag == request.pass);
+    end else if (known) begin
+      observed       = held;
+      observed_match = held_match;
+    end else begin
+      observed       = return_word[bank];
+      observed_match = (return_word[bank].pass_tag == request.pass);
+    end
   end
 
   assign observed_live = uf_live(observed, generation);
-  assign descend       = returned && observed_live && !observed.root;
+  assign tag_stop      = request.growth && observed_match;
+  assign descend       = returned && observed_live && !observed.root && !tag_stop;
 
-  // Halving: the node read two steps back skips to the parent just found
-  assign halve_valid   = descend && halving;
-  assign halve_addr    = previous;
-  assign halve_word    = uf_child_word(generation, previous_defect, observed.payload.link.parent);
+  // Halving: the node read two steps back skips to the parent just found. It
+  // is dropped when the word it skips carries the pass of a lane request,
+  // because a find of that pass must still stop there.
+  always_comb begin
+    halve_word              = uf_child_word(generation, previous_defect,
+                                            observed.payload.link.parent);
+    halve_word.pass_tag     = previous_tag;
+    halve_word.start_active = previous_start;
+  end
+
+  assign halve_valid = descend && halving && !(request.lane && observed_match);
+  assign halve_addr  = previous;
 
   // ===========================================================================
   // Hand-off
@@ -120,6 +146,7 @@ module cq_uf_walker
     ended.word         = observed;
     ended.start_defect = first ? (observed_live && observed.defect) : start_defect;
     ended.at_start     = at_start;
+    ended.pass_match   = observed_match;
   end
 
   always_comb begin
@@ -127,10 +154,11 @@ module cq_uf_walker
     kept.word         = held;
     kept.start_defect = start_defect;
     kept.at_start     = at_start;
+    kept.pass_match   = held_match;
   end
 
   assign found_valid = (returned && !descend) || (state == WALK_HOLD);
-  assign found       = (state == WALK_HOLD) ? uf_follow(kept, snoop, generation) : ended;
+  assign found       = (state == WALK_HOLD) ? uf_follow(kept, snoop, generation, request) : ended;
 
   // ===========================================================================
   // Walk
@@ -193,12 +221,19 @@ module cq_uf_walker
   end
 
   always_ff @(posedge clk) begin
+    if (start) request <= start_pass;
+  end
+
+  always_ff @(posedge clk) begin
     if (start) begin
       cursor <= start_vertex;
     end else begin
       unique case (state)
         WALK_READ: begin
-          if (snoop_hit) held <= snoop_word;
+          if (snoop_hit) begin
+            held       <= snoop_word;
+            held_match <= observed_match;
+          end
         end
 
         WALK_WAIT: begin
@@ -209,18 +244,23 @@ module cq_uf_walker
               if (!halving) begin
                 previous        <= cursor;
                 previous_defect <= observed.defect;
+                previous_tag    <= observed.pass_tag;
+                previous_start  <= observed.start_active;
               end
             end else begin
-              held <= observed;
+              held       <= observed;
+              held_match <= observed_match;
             end
           end else if (snoop_hit) begin
-            held <= snoop_word;
+            held       <= snoop_word;
+            held_match <= observed_match;
           end
         end
 
         WALK_HOLD: begin
           cursor       <= found.vertex;
           held         <= found.word;
+          held_match   <= found.pass_match;
           start_defect <= found.start_defect;
         end
 
