@@ -554,8 +554,10 @@ module cq_uf
         group_rsp[slot].root.boundary = word.payload.state.boundary;
         group_rsp[slot].root.anchor = word.payload.state.anchor;
         group_rsp[slot].root.lowest_layer = word.payload.state.lowest_layer;
-        group_rsp[slot].grow_active = (entry_pass[entry].growth && match) ? word.start_active
-                                    : uf_active(word.payload.state);
+        group_rsp[slot].grow_active = uf_active(word.payload.state);
+      end
+      if (live && entry_pass[entry].growth && match) begin
+        group_rsp[slot].grow_active = word.start_active;
       end
     end
   end
