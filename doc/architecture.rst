@@ -320,8 +320,8 @@ union only.
      - A walker of the pool walks the operand.
    * - ``SIDE_DONE``
      - The walk has ended. The side holds the end vertex, its word, the
-       defect bit of the operand and whether the end vertex is still the
-       operand itself.
+       defect bit of the operand, whether the end vertex is still the
+       operand itself and whether the word carries the pass of the request.
 
 An assignment cursor marks the first entry that may still have a waiting
 side. It is kept as an offset from the head, from 0 to ``UF_ENTRIES``, so
@@ -366,8 +366,9 @@ A walker reads the word of its cursor, halves the path, and takes a commit
 write to its cursor in place of a read still in flight. Its walk ends on the
 return of its last read, when the word is a live root or the operand is not
 a member. A growth find also ends on a child tagged with its pass, and the
-pass tag rules of section 6.2.1 apply to every walker and finished side. The end is handed to the side in that cycle, merged with the write
-slots of the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
+pass tag rules of section 6.2.1 apply to every walker and finished side.
+The end is handed to the side in that cycle, merged with the write slots of
+the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
 The walker is free from the next cycle as well, after the last read of its
 walk has returned, so no read of a finished walk can reach a new owner. A
 walker never waits for the commit of its request.
@@ -1538,9 +1539,9 @@ carries the pass it belongs to (``pass`` in ``cq_uf_req_t``). Defect requests
 carry pass 0, the first pass is pass 1, and a union or boundary request
 carries the pass of its step. Wherever a rule below compares a tag with "its
 pass", it is the pass carried by the request, and the table holds no pass
-count of its own. The root table is built with these tags. Every table
+count of its own. The root table is built with these tags, and every table
 word holds ``pass_tag`` and ``start_active`` outside the root and child
-payload, and ``low_defect`` is still to be added to the root state.
+payload.
 
 .. list-table:: Root table word fields added
    :header-rows: 1
@@ -1586,9 +1587,9 @@ and peel finds ignore the tags. A commit needs one compare of ``pass_tag``
 with the request pass and a one-bit multiplexer. A walker compares the tag
 of every word as it arrives from the bank or the write slots, beside the
 generation compare, and a finished side compares the tag of a write slot
-that names its vertex. A side that holds a child word has therefore already
-stopped on a tag of its pass, so the commit stage and the walker assignment
-compare no tag of a stored side.
+that names its vertex. The one-bit result is kept with the end of the walk
+(``pass_match``). The commit stage therefore compares tags only on the write
+slots it forwards, and the walker assignment compares none.
 
 .. list-table:: Pass tag rules
    :header-rows: 1
@@ -2043,8 +2044,8 @@ built RTL shows. In the present design the first release comes at most about
 The planned schedule changes internal rules of Decoding Algorithm section 3.4
 and the release count of section 4.6. No record depends on them, and the
 reference model keeps single steps and its own order. The amendments listed
-below are made in that document when the RTL is built. The halving rule is
-made, as the root table applies the pass tags.
+below are made in that document when the RTL is built. The halving rule has
+been amended, because the root table now applies the pass tags.
 
 .. list-table:: Amendments to Decoding Algorithm
    :header-rows: 1
