@@ -13,6 +13,7 @@ module cq_uf_pool_check
     input logic         [   UF_ENTRY_W-1:0]                 head,
     input logic         [     UF_ENTRY_W:0]                 count,
     input cq_uf_req_t   [   UF_ENTRIES-1:0]                 entry_req,
+    input cq_uf_pass_t  [   UF_ENTRIES-1:0]                 entry_pass,
     input logic         [   UF_ENTRIES-1:0]                 entry_load,
     input logic         [   UF_ENTRIES-1:0]                 entry_retire,
     input logic         [     UF_ENTRY_W:0]                 assign_offset,
@@ -327,35 +328,52 @@ module cq_uf_pool_check
   end
 
   // A found root that a commit links under another root is left for the new
-  // parent in the next cycle, so no request completes on a stale root
+  // parent in the next cycle, so no request completes on a stale root. A
+  // growth find stays on a root linked by a union of its own pass.
   for (genvar side = 0; side < UF_SIDE_COUNT; side++) begin : g_replay
+    cq_uf_pass_t         request;
     logic                linked;
+    logic                own_pass;
     logic [VERTEX_W-1:0] parent;
 
+    assign request = entry_pass[side/UF_SIDES];
+
     always_comb begin
-      linked = 1'b0;
-      parent = '0;
+      linked   = 1'b0;
+      own_pass = 1'b0;
+      parent   = '0;
       for (int slot = 0; slot < 2; slot++) begin
         if (writes[slot].valid && writes[slot].addr == table_vertex[side]
             && !writes[slot].word.root) begin
-          linked = 1'b1;
-          parent = writes[slot].word.payload.link.parent;
+          linked   = 1'b1;
+          own_pass = request.growth && writes[slot].word.pass_tag == request.pass;
+          parent   = writes[slot].word.payload.link.parent;
         end
       end
     end
 
     logic                replay;
+    logic                stay;
     logic [VERTEX_W-1:0] replay_parent;
+    logic [VERTEX_W-1:0] stay_vertex;
 
     always_ff @(posedge clk) begin
-      replay        <= rst_n && table_state[side] == SIDE_DONE && linked
+      replay        <= rst_n && table_state[side] == SIDE_DONE && linked && !own_pass
+                    && !entry_load[side/UF_SIDES] && !entry_retire[side/UF_SIDES];
+      stay          <= rst_n && table_state[side] == SIDE_DONE && linked && own_pass
                     && !entry_load[side/UF_SIDES] && !entry_retire[side/UF_SIDES];
       replay_parent <= parent;
+      stay_vertex   <= table_vertex[side];
     end
 
     replay_after_link :
     assert property (replay |-> table_vertex[side] == replay_parent)
     else $error("side %0d completed on a root that was linked", side);
+
+    stay_after_own_link :
+    assert property (stay |-> table_vertex[side] == stay_vertex && !table_word[side].root
+                     && table_match[side])
+    else $error("side %0d left a root linked by a union of its own pass", side);
   end
 
   // A walker leaves its wait without a grant of its own only for a read of
@@ -434,6 +452,7 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .head               (head),
     .count              (count),
     .entry_req          (entry_req),
+    .entry_pass         (entry_pass),
     .entry_load         (entry_load),
     .entry_retire       (entry_retire),
     .assign_offset      (assign_offset),
