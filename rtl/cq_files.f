@@ -34,6 +34,7 @@ rtl/units/cq_grow_datapath.sv
 rtl/units/cq_grow_collect.sv
 rtl/units/cq_grow_lane.sv
 rtl/units/cq_grow_queue.sv
+rtl/units/cq_grow_reach.sv
 rtl/units/cq_grow_support.sv
 rtl/units/cq_grow_wide_queue.sv
 rtl/units/cq_ingress.sv

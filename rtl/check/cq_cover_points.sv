@@ -76,6 +76,7 @@ module cq_cover_points
     input logic         [GRAPHS-1:0][ PEEL_SLOT_W-1:0] peel_retire_slot,
     input logic         [GRAPHS-1:0]                   lookup_accept,
     input logic         [GRAPHS-1:0]                   lookup_rsp_valid,
+    input logic                                        record_release,
 
     // growth lanes and support banks
     input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_token_valid,
@@ -651,6 +652,9 @@ module cq_cover_points
   cover_peel_lookup_depth :
   cover property (|lookup_depth_reached);
 
+  cover_release_before_last_tree :
+  cover property (record_release && |peel_slot_busy);
+
   // ===========================================================================
   // Root table conflicts
   // ===========================================================================
@@ -834,6 +838,8 @@ bind cq_top cq_cover_points u_cover_points (
     .peel_retire_slot({g_engine[1].u_peel.retire_slot, g_engine[0].u_peel.retire_slot}),
     .lookup_accept   ({g_engine[1].u_peel.lookup_accept, g_engine[0].u_peel.lookup_accept}),
     .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid}),
+    .record_release  (u_frame.head_load && u_frame.decoding
+                      && (u_frame.head_buffer == u_frame.decode_buffer)),
     .grow_token_valid ({g_engine[1].u_grow.u_datapath.token_valid,
                         g_engine[0].u_grow.u_datapath.token_valid}),
     .grow_token_read  ({g_engine[1].u_grow.u_datapath.token_read,

@@ -40,6 +40,12 @@ module cq_peel_check
     input logic [  POS_W-1:0] carry_pos,
     input logic [LAYER_W-1:0] commit_layers,
 
+    // release count and queued toggles
+    input logic               marker_push,
+    input logic [LAYER_W-1:0] marker_layer,
+    input logic               toggle_push,
+    input logic [LAYER_W-1:0] toggle_push_layer,
+
     // clusters
     input logic start_valid,
     input logic start_parity,
@@ -343,6 +349,24 @@ module cq_peel_check
       && correction_layer < commit_layers)
   else $error("toggle of a final or uncommitted layer");
 
+  // A marker pushed in the same cycle as a toggle is queued ahead of it
+  logic [LAYER_W-1:0] released;
+  logic [LAYER_W-1:0] released_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_begin) begin
+      released <= '0;
+    end else if (marker_push) begin
+      released <= marker_layer;
+    end
+  end
+
+  assign released_now = marker_push ? marker_layer : released;
+
+  toggle_after_release :
+  assert property (toggle_push |-> toggle_push_layer >= released_now)
+  else $error("toggle queued in a layer that the count has passed");
+
 endmodule
 
 bind cq_peel cq_peel_check u_peel_check (
@@ -374,6 +398,10 @@ bind cq_peel cq_peel_check u_peel_check (
     .carry_ready        (carry_if.ready),
     .carry_pos          (carry_if.pos),
     .commit_layers      (commit_layers),
+    .marker_push        (u_release.marker_push),
+    .marker_layer       (u_release.final_pending),
+    .toggle_push        (u_reverse.item_push && !u_reverse.item_next.carry),
+    .toggle_push_layer  (u_reverse.item_next.layer),
     .start_valid        (start_valid),
     .start_parity       (head_root.parity),
     .start_boundary     (head_root.boundary),

@@ -182,7 +182,29 @@ module cq_grow
   );
 
   assign edge_if.steps = step;
-  assign edge_if.reach = LAYER_W'(step >> 1);
+
+  // ===========================================================================
+  // Defect reach
+  // ===========================================================================
+
+  // Watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROW_LANES-1:0] reach_order_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cq_grow_reach u_reach (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .decode_start  (decode_begin),
+      .commit_layers (geometry_q.commit_layers),
+      .lane_valid    (uf_if.lane_valid),
+      .lane_ready    (uf_if.lane_ready),
+      .lane_req      (uf_if.lane_req),
+      .lane_rsp_valid(uf_if.lane_rsp_valid),
+      .lane_rsp      (uf_if.lane_rsp),
+      .order_full    (reach_order_full),
+      .reach         (edge_if.reach)
+  );
 
   // ===========================================================================
   // Support table control

@@ -166,7 +166,7 @@ module cq_peel
   /* verilator lint_off UNUSEDSIGNAL */
   logic find_rsp_unused;
   assign find_rsp_unused = ^{uf_if.peel_rsp.member, uf_if.peel_rsp.joined, uf_if.peel_rsp.active_delta,
-                             uf_if.peel_rsp.grow_active, uf_if.peel_rsp.root.low_defect, edge_if.reach};
+                             uf_if.peel_rsp.grow_active, uf_if.peel_rsp.root.low_defect, edge_if.steps};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -291,7 +291,7 @@ module cq_peel
       .commit_layers   (commit_layers),
       .sequence_done   (sequence_done),
       .stream_floor    (stream_floor),
-      .steps           (edge_if.steps),
+      .reach           (edge_if.reach),
       .slot_busy       (slot_busy),
       .slot_layer      (slot_layer),
       .item_valid      (item_valid),

@@ -15,7 +15,7 @@ module cq_peel_release
     input logic [LAYER_W-1:0] commit_layers,
     input logic               sequence_done,
     input logic [LAYER_W-1:0] stream_floor,
-    input logic [ STEP_W-1:0] steps,
+    input logic [LAYER_W-1:0] reach,
 
     // trees in flight
     input logic [PEEL_TREES-1:0]              slot_busy,
@@ -67,20 +67,16 @@ module cq_peel_release
   // Release
   // ===========================================================================
 
-  // Trees of later clusters never reach below the layer of the last defect
-  // taken, less the growth reach. Trees in flight are held to their own
-  // lowest defect, so a count rises only past clusters that are finished.
-  logic [ STEP_W-1:0] reach;
+  // Clusters not yet started never reach below the stream floor less the
+  // defect reach, and trees in flight are held to their own lowest layer
   logic [LAYER_W-1:0] slot_low              [2*Slots-1];
   logic [LAYER_W-1:0] slot_low_q;
-  logic [LAYER_W-1:0] low_layer;
+  logic [LAYER_W-1:0] floor_low;
   logic [LAYER_W-1:0] final_candidate;
   logic               marker_allowed;
   logic [LAYER_W-1:0] final_target;
   logic [LAYER_W-1:0] final_pending;
   logic               correction_push_ready;
-
-  assign reach = steps >> 1;
 
   // Lowest layer of the busy slots, as a tree of pairwise minima
   always_comb begin
@@ -93,8 +89,8 @@ module cq_peel_release
     end
   end
 
-  // The slot minimum is a cycle old. It never falls, because a tree starts
-  // at the layer of the last defect taken, so the old value is the safe one.
+  // The slot minimum is a cycle old. A tree that starts lies no lower than
+  // the floor it sets less the reach, so the floor term covers that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_low_q <= '1;
@@ -103,13 +99,13 @@ module cq_peel_release
     end
   end
 
+  assign floor_low = (stream_floor > reach) ? stream_floor - reach : '0;
+
   always_comb begin
-    low_layer = stream_floor;
-    if (slot_low_q < low_layer) low_layer = slot_low_q;
     if (sequence_done && (slot_busy == '0)) begin
       final_candidate = commit_layers;
     end else begin
-      final_candidate = (STEP_W'(low_layer) > reach) ? LAYER_W'(STEP_W'(low_layer) - reach) : '0;
+      final_candidate = (slot_low_q < floor_low) ? slot_low_q : floor_low;
       if (final_candidate > commit_layers) final_candidate = commit_layers;
     end
   end

@@ -226,7 +226,7 @@ module cq_peel_schedule
   always_ff @(posedge clk) begin
     if (start_valid) begin
       slot_root[start_slot]  <= head.root.root;
-      slot_layer[start_slot] <= head.vertex.layer;
+      slot_layer[start_slot] <= head.root.lowest_layer;
     end
   end
 

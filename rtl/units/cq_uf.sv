@@ -511,6 +511,7 @@ module cq_uf
         group_rsp[slot].root.boundary = word.payload.state.boundary;
         group_rsp[slot].root.anchor = word.payload.state.anchor;
         group_rsp[slot].root.lowest_layer = word.payload.state.lowest_layer;
+        group_rsp[slot].root.low_defect = word.payload.state.low_defect;
         group_rsp[slot].grow_active = uf_active(word.payload.state);
       end
     end

@@ -128,6 +128,7 @@ module cq_uf_commit
     fresh.size         = SIZE_W'(1);
     fresh.parity       = 1'b1;
     fresh.lowest_layer = head_req.a.layer;
+    fresh.low_defect   = head_req.a.layer;
   end
 
   // Union by size, the lower root staying on equal sizes
@@ -149,6 +150,9 @@ module cq_uf_commit
     end
     if (state[SideB].lowest_layer < state[SideA].lowest_layer) begin
       merged.lowest_layer = state[SideB].lowest_layer;
+    end
+    if (state[SideB].low_defect < state[SideA].low_defect) begin
+      merged.low_defect = state[SideB].low_defect;
     end
   end
 
@@ -190,6 +194,7 @@ module cq_uf_commit
       rsp.root.boundary     = state[SideA].boundary;
       rsp.root.anchor       = state[SideA].anchor;
       rsp.root.lowest_layer = state[SideA].lowest_layer;
+      rsp.root.low_defect   = state[SideA].low_defect;
     end
 
     unique case (head_req.op)
@@ -206,7 +211,7 @@ module cq_uf_commit
             boundary: fresh.boundary,
             anchor: fresh.anchor,
             lowest_layer: fresh.lowest_layer,
-            low_defect: fresh.lowest_layer
+            low_defect: fresh.low_defect
         };
         rsp.active_delta = 3'sd1;
       end
@@ -249,7 +254,7 @@ module cq_uf_commit
               boundary: merged.boundary,
               anchor: merged.anchor,
               lowest_layer: merged.lowest_layer,
-              low_defect: '0
+              low_defect: merged.low_defect
           };
           rsp.active_delta =
               3'(signed'({2'b00, uf_active(merged)}) - signed'({2'b00, uf_active(state[SideA])}) -

@@ -97,6 +97,7 @@ package cq_uf_pkg;
     logic               boundary;
     cq_anchor_t         anchor;
     logic [LAYER_W-1:0] lowest_layer;
+    logic [LAYER_W-1:0] low_defect;
   } cq_uf_state_t;
 
   localparam int UF_STATE_W = $bits(cq_uf_state_t);
