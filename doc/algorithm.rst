@@ -317,15 +317,22 @@ cleared anyway. The testbench checks this on every window.
 
 After ``G`` steps every vertex of a cluster lies at most ``R = floor(G/2)``
 layers below its lowest defect, because each layer below the lowest defect
-needs a time edge of at least two half-steps grown from above. Peeling
-reports the count of final commit layers. Let ``M`` be the lowest of these
-layers: the layer of the last defect taken from the stream, and the layer
-of the lowest defect of every cluster still in progress. Every layer below
-``M - R`` is final, because a cluster not yet started has its lowest defect
-at or above the last defect taken. A cluster stays in progress until its
-last correction is queued ahead of the count. All commit layers are final
-when peeling ends. A record is released once its round is final in both
-graphs.
+needs a time edge of at least two half-steps grown from above. ``R'`` is a
+bound, no larger than ``R``, on the number of layers between the lowest
+defect and the lowest layer of every peeled cluster.
+
+Peeling reports the count of final commit layers. The stream floor is the
+layer of the last defect whose turn in the stream has ended, either because
+it started its cluster or because its cluster needed no start, and it is 0
+before the first. The count is the smaller of the lowest layer of every
+cluster in progress and the stream floor less ``R'``, and it never exceeds
+``c``. A cluster not yet started has its lowest defect at or above the
+stream floor, because clusters start at their lowest defect in ascending
+order, so none of its vertices lies below the count. A cluster stays in
+progress until its last correction is queued ahead of the count, and no
+correction of layer ``j`` is queued after the count has passed ``j``. All
+commit layers are final when peeling ends. A record is released once its
+round is final in both graphs.
 
 5 Windows
 ---------

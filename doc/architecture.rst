@@ -205,7 +205,7 @@ reset and stays high. The operations are listed below.
      - Response
    * - ``UF_DEFECT a``
      - ``a`` becomes a root with size 1, parity 1, defect 1, no boundary,
-       no anchor and lowest layer of ``a``
+       no anchor, and the layer of ``a`` as lowest layer and lowest defect
      - ``active_delta`` +1
    * - ``UF_FIND a``
      - path halving only
@@ -214,7 +214,8 @@ reset and stays high. The operations are listed below.
      - ``a`` is a member. A non-member ``b`` joins the cluster of ``a``
        (``joined`` set). Two clusters link by size, the lower root staying
        on equal sizes. Parity XOR, boundary OR, anchor minimum, lowest layer
-       minimum, sizes add
+       and lowest defect minimum, sizes add. A joining ``b`` leaves the
+       lowest defect unchanged
      - root state after the union, ``active_delta``
    * - ``UF_BOUNDARY a e``
      - sets the boundary flag of the cluster of ``a`` and takes
@@ -544,10 +545,15 @@ so one grant per bank and cycle is safe.
 
 ``cq_correction_if`` carries the spatial frame toggles of commit layers
 from one ``cq_peel`` to ``cq_frame``, with valid and ready. Its
-``final_layers`` count rises from 0 during peeling, reaches the number of
-commit layers before ``done``, and returns to 0 after ``done``.
-``cq_carry_if`` carries carried positions to ``cq_window``, all of them
-before ``done``.
+``final_layers`` count rises from 0 while trees are still being peeled, as
+commit layers become final by the rule of section 6.2.4, reaches the number
+of commit layers before ``done``, and returns to 0 after ``done``. Every
+rise travels as a marker in the toggle queue, so ``final_layers`` passes
+layer ``j`` only after every toggle of layer ``j`` has been taken. The defect
+reach ``R'`` that the count needs comes from ``cq_grow`` on ``cq_edge_if``
+(``reach``) and is stable from the end of growth until the next decode
+starts. ``cq_carry_if`` carries carried positions to ``cq_window``, all of
+them before ``done``.
 
 3.9 Commit and records
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1503,9 +1509,10 @@ pass, no planned change shortens the popping part of a pass.
 6.2 Planned growth and release schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine, which is not yet built.
-The rest of this document describes the built design, and the figures of
-section 6.1 were measured on it. The figures that this section takes from
+This section gives the planned schedule of the engine. Of it only the release
+during peeling (section 6.2.4) is built. The rest of this document describes
+the built design, and the figures of section 6.1 were measured before the
+release change. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
 were not derived again. In the planned schedule a growth step is one
@@ -1864,22 +1871,31 @@ behind it until it commits, which the lane rings cover.
 6.2.4 Release during peeling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Commit layers are released as they become final. The count of final layers is
-the smaller of the lowest layer of every tree in flight and the stream floor
-less ``R'``, capped at the commit layers, and it reaches the commit layers
-when the stream has ended and no tree is in flight. The stream floor is the
-layer of the last defect whose check is complete, and 0 before the first.
-A defect held for a tree slot has not completed its check. The lowest layer of a tree is the
-``lowest_layer`` of its root state, which ``cq_peel`` already reads with the
-find of its starting defect, and no reach is taken off it.
+Release during peeling is built. Commit layers are released as they become
+final. ``cq_peel_release`` takes the count of final layers as the smaller of
+the lowest layer of every tree in flight and the stream floor less ``R'``,
+capped at the commit layers. When the stream has ended and no tree is in
+flight, the count is the number of commit layers. The stream floor is the
+layer of the last defect whose check is complete, and 0 before the first. A
+defect that waits at the head of the check queue for a free tree slot has
+not completed its check. The lowest layer of a tree is the ``lowest_layer``
+of its root state, which ``cq_peel_schedule`` stores in the slot when the
+tree starts, and no reach is taken off it. The minimum over the slots is
+registered, so it is one cycle old.
 
 ``R'`` is the largest ``low_defect - lowest_layer`` of any cluster whose
-lowest layer lies below the commit layers. Growth keeps it as a running
-maximum over the root states of its union and boundary responses and hands
-it to ``cq_peel`` on ``cq_edge_if`` (``reach``) beside ``G``. It never
-exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section
-4.6. ``low_defect`` is kept by the root table operations as listed below and
-is returned in the root state.
+lowest layer lies below the commit layers. ``cq_grow_reach`` keeps it as a
+running maximum over the root states of the union and boundary responses of
+the lanes, clears it when a decode begins, together with ``G``, and drives it
+on ``cq_edge_if`` (``reach``). A port answers in acceptance order, so a
+one-bit FIFO per lane of 8 entries, the depth of the request FIFO of the lane,
+marks which open requests are unions or boundary requests. Find responses are
+left out, because a find that ends at a child tagged with its pass carries no
+root state. Every root state that a find could report was first returned by
+the union or defect request that made it, so no bound is lost. ``R'`` never
+exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section 4.6.
+``low_defect`` is kept by the root table operations as listed below and is
+returned in the root state.
 
 .. list-table:: Lowest defect layer by operation
    :header-rows: 1
@@ -1912,8 +1928,32 @@ cycle old, stays safe, because a tree that starts in a cycle has its lowest
 layer at or above its own defect layer less ``R'``, and that defect layer is
 the new stream floor. The highest layer of a tree does not enter the count,
 because rounds leave in order and a tree in flight holds every round from its
-lowest layer up. The engine testbench checks on every test that no toggle of
-layer ``j`` is queued after the count has passed ``j``.
+lowest layer up.
+
+The checks of the release are listed below.
+
+.. list-table:: Release checks
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Check
+     - Module
+     - Rule
+   * - ``toggle_after_release``
+     - ``cq_peel_check``
+     - no toggle of layer ``j`` enters the output queue of the reverse pass
+       after a marker above ``j`` was queued, a marker of the same cycle
+       counting as ahead
+   * - ``reach_bounded``
+     - ``cq_grow_reach_check``
+     - ``R' <= floor(G/2)`` in every cycle
+   * - ``order_room``
+     - ``cq_grow_reach_check``
+     - no lane request is accepted while its order FIFO is full
+   * - ``cover_release_before_last_tree``
+     - ``cq_cover_points``
+     - a record of the decode in flight is released to ``cq_egress`` while a
+       tree of either graph is still in flight
 
 6.2.5 Dispatch
 ^^^^^^^^^^^^^^

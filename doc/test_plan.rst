@@ -757,8 +757,8 @@ builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register, fusion queue
 handshake, edge tokens and popped groups of ``cq_grow``, the head of the
-commit stage of ``cq_uf`` and the tree slots of ``cq_peel``. The cover
-points are listed below.
+commit stage of ``cq_uf``, the tree slots of ``cq_peel`` and the record
+head of ``cq_frame``. The cover points are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -846,6 +846,9 @@ points are listed below.
      - A tree finishes while a tree started before it is still in flight.
    * - ``cover_peel_lookup_depth``
      - ``EDGE_LOOKUP_DEPTH`` support-table lookups are outstanding.
+   * - ``cover_release_before_last_tree``
+     - A record of the decode in flight is released to ``cq_egress`` while
+       a tree of either graph is still in flight.
    * - ``cover_uf_two_lanes_one_bank``
      - Two lane requests whose ``a`` lies in one root table bank are
        accepted in one cycle.
