@@ -514,6 +514,8 @@ below.
      - root table requests, graph queries and edge tokens of one lane
    * - ``cq_grow_support``
      - banked support table, its update pipelines, sweep and scrub
+   * - ``cq_grow_collapse``
+     - steps applied by each pass (section 6.2.2)
    * - ``cq_grow_collect``
      - return of one lane group to its original order
    * - ``cq_grow_wide_queue``
@@ -762,8 +764,9 @@ for clearing the words. The units of peeling are listed below.
 -----------------
 
 A decode of one graph runs through the states of ``cq_grow`` listed below.
-A growth step is one pass, one union phase and one check, and growth ends
-in a check that finds no active cluster.
+A growth pass is one pass phase, one union phase and one check, and growth
+ends in a check that finds no active cluster. A pass applies one growth step,
+or several when they are collapsed (section 6.2.2).
 
 .. list-table:: Growth states
    :header-rows: 1
@@ -1503,9 +1506,10 @@ pass, no planned change shortens the popping part of a pass.
 6.2 Planned growth and release schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine, which is not yet built.
-The rest of this document describes the built design, and the figures of
-section 6.1 were measured on it. The figures that this section takes from
+This section gives the planned schedule of the engine, which is not yet built
+apart from the collapsed steps of section 6.2.2. The rest of this document
+describes the built design, and the figures of section 6.1 were measured on
+the design before the collapsed steps. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
 were not derived again. In the planned schedule a growth step is one
@@ -1776,40 +1780,72 @@ cluster and changes nothing.
 6.2.2 Collapsed steps
 ^^^^^^^^^^^^^^^^^^^^^
 
-When every non-full edge of every active cluster needs at least ``k`` more
-steps to fill, one pass applies ``k`` steps. Every token of an active vertex
-adds ``k`` half-steps, support saturates at full, and the step count rises by
-``k``. No edge fills in the first ``k-1`` of these steps, so no union and no
-change of activity happens in them, and the ``k`` steps grow the same edges
-from the same ends as ``k`` single steps. The full edges, fusions and boundary
-flags after the pass and ``G`` are therefore those of single steps. The
-collapse is a rule of the engine only. The reference model keeps single steps
-of Decoding Algorithm section 3.2, and the records are identical. The checker
-asserts, from the support before the pass and the number of active ends, that
-no edge of a collapsed pass fills in its first ``k-1`` steps.
+The collapsed steps are built on the strict-phase schedule of section 6
+(``ST_PASS``, ``ST_UNION``, ``ST_CHECK``). When every non-full edge of every
+active cluster needs at least ``k`` more steps to fill, one pass applies
+``k`` steps. The step count rises by ``k`` when the pass starts, and every
+token of an active vertex adds ``k`` half-steps to its edge, with support
+saturating at full. ``G`` and ``edge_if.steps`` therefore count steps, not
+passes. No edge fills in the first ``k-1`` of these steps, so no union and
+no change of activity happens in them, and the ``k`` steps grow the same
+edges from the same ends as ``k`` single steps. The full edges, fusions and
+boundary flags after the pass and ``G`` are those of single steps. The
+collapse is a rule of the engine only. The reference model keeps the single
+steps of Decoding Algorithm section 3.2, and the records are identical.
 
-The support word already holds the step of its last growth (``full_step``), so
-a token sees whether its edge was grown before in the same pass. After its
+``cq_grow_support`` computes the need of every growth update. The support
+word holds the step of its last growth (``full_step``), written with the
+step count after the rise, so a token that finds ``full_step`` equal to the
+step count knows that its edge was grown before in the same pass. After its
 update, a token whose edge stays non-full gives the steps the edge still
 needs, which are the half-steps remaining when the word was not grown before
-in the pass and half of them rounded up when it was. ``m`` is set to 8 at the
-start of every pass, the need of a class-3 edge without support, and takes
-the minimum of the values given. A first-end value is never below the value of
-the second end of the same edge. An edge that its second token fills keeps
-the value of its first token in ``m``, so ``m`` is at most the minimum need
-over the edges that stay open, which can only make ``k`` smaller. ``m`` is at
-most 8 and takes 4 bits.
+in the pass and half of them rounded up when it was. Each bank registers its
+need, and ``cq_grow_collapse`` keeps the smallest need of the pass, ``m``.
+Scan tokens give no need. A first-end value is never below the value of the
+second end of the same edge. An edge that its second token fills keeps the
+value of its first token in ``m``, so ``m`` is at most the minimum need over
+the edges that stay open, which can only make ``k`` smaller.
 
-The first pass has ``k = 1``, and scan tokens leave ``m`` as it is. ``k`` of
-pass ``s+1`` is ``m`` of pass ``s`` when no union or boundary response of step
-``s`` reported an active root, and 1 otherwise. With no active root reported,
-every cluster that a fill of step ``s`` changed is inactive in step ``s+1``,
-so the active clusters of step ``s+1`` are active clusters of step ``s`` that
-no fill touched. Every vertex of them grew in pass ``s``, and each of their
-edges has the same ends in step ``s+1`` or fewer, where a neighbouring cluster
-turned inactive. ``m`` can therefore only be too small, and a smaller ``k``
-applies fewer steps than allowed, which is exact. The edge cases are listed
-below.
+``k`` of the first pass of a decode is 1. ``k`` of pass ``s+1`` is ``m`` of
+pass ``s`` when no union or boundary response of step ``s`` reported an
+active root (``member`` and root parity set, root boundary clear), and 1
+otherwise. With no active root reported, every cluster that a fill of step
+``s`` changed is inactive in step ``s+1``, so the active clusters of step
+``s+1`` are active clusters of step ``s`` that no fill touched. Every vertex
+of them grew in pass ``s``, and each of their edges has the same ends in
+step ``s+1`` or fewer, where a neighbouring cluster turned inactive. ``m``
+can therefore only be too small, and a smaller ``k`` applies fewer steps
+than allowed, which is exact.
+
+The registers of ``cq_grow_collapse`` are listed below.
+
+.. list-table:: Collapse registers
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Register
+     - Bits
+     - Behaviour
+   * - ``need_min`` (``m``)
+     - 4
+     - Set to ``PASS_STEPS_MAX`` (8, the need of a class-3 edge without
+       support) at reset and at the start of every pass, then takes the
+       smallest need given in the pass.
+   * - ``single``
+     - 1
+     - Set at the start of a decode and by every union or boundary response
+       with an active root, cleared at the start of a pass. A response in
+       the cycle that starts a pass counts for the new step.
+   * - ``pass_steps`` (``k``)
+     - 4
+     - Loaded at the start of every pass with ``next_steps``, which is 1
+       while ``single`` is set and ``need_min`` otherwise. ``cq_grow`` adds
+       ``next_steps`` to the step count in the same cycle.
+
+The need of a bank leaves a register one cycle after the update, and
+``need_min`` takes it one cycle later. ``m`` is therefore complete two cycles
+after the last token of a pass is updated, which the strict-phase schedule
+meets with many cycles to spare. The edge cases are listed below.
 
 .. list-table:: Collapsed steps by edge
    :header-rows: 1
@@ -1818,10 +1854,10 @@ below.
    * - Edge
      - Behaviour
    * - dead qubit
-     - Full at its first support, so it never gives a value to ``m``. Every
-       non-full edge of a collapsed pass was grown in the pass before, so a
-       dead edge cannot meet a pass with ``k > 1``. The checker asserts it,
-       and the table still fills such an edge at its first token.
+     - Full at its first support, so it never gives a need. Every non-full
+       edge of a collapsed pass was grown in the pass before, so a dead edge
+       cannot meet a pass with ``k > 1``. The table still fills such an edge
+       at its first token.
    * - grown from both ends
      - Each token adds ``k``. With ``2k-1`` or ``2k`` half-steps remaining the
        second token fills it, in step ``k`` as with single steps, and only
@@ -1829,6 +1865,30 @@ below.
    * - full in the pass
      - ``full_step`` takes the step count after the rise, so the keep rule and
        the recovery scan see every fill of the pass as fresh.
+
+The checker ``cq_grow_collapse_check`` is bound to ``cq_grow`` and reads
+the updates of the support banks. Its assertions and the cover point of the
+collapse are listed below.
+
+.. list-table:: Collapse checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Condition
+   * - ``collapse_no_early_fill``
+     - For every growth update of a live edge, the support before the pass
+       plus ``k-1`` half-steps from each end grown in the pass (one for a
+       first token, two for a second) stays below full.
+   * - ``collapse_dead_single``
+     - A dead edge that is not yet full is grown only in a pass with
+       ``k = 1``.
+   * - ``step_within_bound``
+     - After every pass start, ``G <= G_MAX`` of section 6.2.1.
+   * - ``passes_within_steps``
+     - After every pass start, the passes of the decode are at most ``G``.
+   * - ``cover_grow_collapsed_step``
+     - Cover point, hit when ``edge_if.steps`` rises by more than one.
 
 6.2.3 Root table
 ^^^^^^^^^^^^^^^^
@@ -2029,7 +2089,8 @@ built RTL shows. In the present design the first release comes at most about
 The planned schedule changes internal rules of Decoding Algorithm section 3.4
 and the release count of section 4.6. No record depends on them, and the
 reference model keeps single steps and its own order. The amendments listed
-below are made in that document when the RTL is built.
+below are made in that document when the RTL is built. The amendment of
+half-steps per token is made, together with the collapsed steps.
 
 .. list-table:: Amendments to Decoding Algorithm
    :header-rows: 1

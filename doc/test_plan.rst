@@ -785,6 +785,9 @@ points are listed below.
    * - ``cover_grow_overflow_recovered``
      - A recovery scan that followed a fusion store overflow ends and growth
        returns to the union phase.
+   * - ``cover_grow_collapsed_step``
+     - A growth pass applies more than one step (``k > 1``), seen as a rise
+       of ``edge_if.steps`` by more than one.
    * - ``cover_window_normal``
      - A normal window is streamed to growth.
    * - ``cover_window_final_closure``

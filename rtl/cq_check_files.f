@@ -13,6 +13,7 @@ rtl/check/cq_uf_check.sv
 rtl/check/cq_uf_pool_check.sv
 rtl/check/cq_window_check.sv
 rtl/check/cq_grow_check.sv
+rtl/check/cq_grow_collapse_check.sv
 rtl/check/cq_peel_check.sv
 rtl/check/cq_formal_props.sv
 rtl/check/cq_cover_points.sv

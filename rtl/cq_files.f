@@ -30,6 +30,7 @@ rtl/units/cq_frame_store.sv
 rtl/units/cq_graph.sv
 rtl/units/cq_graph_query.sv
 rtl/units/cq_grow.sv
+rtl/units/cq_grow_collapse.sv
 rtl/units/cq_grow_datapath.sv
 rtl/units/cq_grow_collect.sv
 rtl/units/cq_grow_lane.sv

@@ -88,6 +88,7 @@ module cq_cover_points
     input cq_vertex_t       [GRAPHS-1:0][GROW_LANES-1:0] grow_group_vertex,
     input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_query_valid,
     input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_event_lanes,
+    input logic             [GRAPHS-1:0][    STEP_W-1:0] grow_steps,
 
     // root table ports and commit stage
     input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_valid,
@@ -389,6 +390,7 @@ module cq_cover_points
   logic [GRAPHS-1:0] events_all_lanes;
   logic [GRAPHS-1:0] scan_waits;
   logic [GRAPHS-1:0] overflow_recovered;
+  logic [GRAPHS-1:0] step_collapsed;
 
   // Vertices a and b of graph g are joined by a spatial or a time edge. The
   // address is not needed for that.
@@ -449,6 +451,16 @@ module cq_cover_points
     end
 
     assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateUnion;
+
+    // The step count restarts at zero with each decode, so only a rise
+    // counts
+    logic [STEP_W-1:0] steps_q;
+
+    always_ff @(posedge clk) begin
+      steps_q <= grow_steps[g];
+    end
+
+    assign step_collapsed[g] = grow_steps[g] > steps_q && grow_steps[g] - steps_q > STEP_W'(1);
   end
 
   cover_grow_bank_shared :
@@ -474,6 +486,9 @@ module cq_cover_points
 
   cover_grow_overflow_recovered :
   cover property (|overflow_recovered);
+
+  cover_grow_collapsed_step :
+  cover property (|step_collapsed);
 
   // ===========================================================================
   // Window formation rules
@@ -852,6 +867,7 @@ bind cq_top cq_cover_points u_cover_points (
     .grow_query_valid ({graph_if[1].lane_valid, graph_if[0].lane_valid}),
     .grow_event_lanes ({g_engine[1].u_grow.u_datapath.event_push_lanes,
                         g_engine[0].u_grow.u_datapath.event_push_lanes}),
+    .grow_steps       ({edge_if[1].steps, edge_if[0].steps}),
     .uf_lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
     .uf_lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
     .uf_lane_req({uf_if[1].lane_req, uf_if[0].lane_req}),

@@ -102,6 +102,8 @@ module cq_grow
   logic                                     requests_done;
   logic                                     links_idle;
   vertex_count_t                            take_limit;
+  logic                                     pass_begin;
+  cq_pass_steps_t                           next_steps;
 
   // ===========================================================================
   // Defect load
@@ -144,6 +146,8 @@ module cq_grow
       .link_phase      ((state == ST_UNION) || (state == ST_SCAN)),
       .take_limit      (take_limit),
       .step            (step),
+      .pass_begin      (pass_begin),
+      .next_steps      (next_steps),
       .scrub_enable    (scrub_enable),
       .scan_credit     (scan_credit),
       .lane_load_valid (lane_load_valid),
@@ -208,7 +212,6 @@ module cq_grow
   // Phase control
   // ===========================================================================
 
-  logic          pass_begin;
   vertex_count_t delta_sum;
 
   assign pass_begin = (state == ST_CHECK) && requests_done && (active_count != '0)
@@ -285,7 +288,7 @@ module cq_grow
 
         ST_CHECK: begin
           if (pass_begin) begin
-            step           <= step + 1'b1;
+            step           <= step + STEP_W'(next_steps);
             pass_remaining <= boundary_count;
             survivors      <= '0;
             overflow       <= 1'b0;

@@ -21,6 +21,8 @@ module cq_grow_datapath
     input logic                      link_phase,
     input logic [VERTEX_COUNT_W-1:0] take_limit,
     input logic [        STEP_W-1:0] step,
+    input logic                      pass_begin,
+    output cq_pass_steps_t           next_steps,
     input logic                      scrub_enable,
     input logic                      scan_credit,
 
@@ -339,7 +341,10 @@ module cq_grow_datapath
   // Support table
   // ===========================================================================
 
-  logic support_busy;
+  logic           support_busy;
+  logic           need_valid;
+  cq_pass_steps_t need;
+  cq_pass_steps_t pass_steps;
 
   cq_grow_support u_support (
       .clk             (clk),
@@ -350,6 +355,7 @@ module cq_grow_datapath
       .scrub_enable    (scrub_enable),
       .scrub_idle      (scrub_idle),
       .step            (step),
+      .pass_steps      (pass_steps),
       .token_enable    (scan_credit),
       .token_scan      (scan),
       .token_valid     (token_valid),
@@ -366,6 +372,8 @@ module cq_grow_datapath
       .token_word      (token_word),
       .token_neighbor  (token_neighbor),
       .busy            (support_busy),
+      .need_valid      (need_valid),
+      .need            (need),
       .result_valid    (result_valid),
       .result_last     (result_last),
       .result_keep     (result_keep),
@@ -379,6 +387,19 @@ module cq_grow_datapath
       .lookup_addr     (lookup_addr),
       .lookup_rsp_valid(lookup_rsp_valid),
       .lookup_rsp_full (lookup_rsp_full)
+  );
+
+  cq_grow_collapse u_collapse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decode_begin(decode_begin),
+      .pass_begin  (pass_begin),
+      .need_valid  (need_valid),
+      .need        (need),
+      .link_done   (lane_link_done),
+      .link_rsp    (uf_rsp),
+      .next_steps  (next_steps),
+      .pass_steps  (pass_steps)
   );
 
   // ===========================================================================

@@ -20,6 +20,16 @@ package cq_grow_pkg;
   typedef logic [SUPPORT_BANK_W-1:0] cq_support_bank_t;
   typedef logic [SUPPORT_WORD_W-1:0] cq_support_word_t;
 
+  // ---------------------------------------------------------------------------
+  // Steps per pass
+  // ---------------------------------------------------------------------------
+  // A class-3 edge without support needs 8 steps from one end, so no pass
+  // applies more
+  localparam int PASS_STEPS_MAX = 2 * (2 ** WEIGHT_W);
+  localparam int PASS_STEPS_W = $clog2(PASS_STEPS_MAX + 1);
+
+  typedef logic [PASS_STEPS_W-1:0] cq_pass_steps_t;
+
   // Spatial edges fill banks 0 to 7 and time edges banks 8 to 15. Inside a
   // group, index x goes to word x >> 3 of bank (x + STRIDE * (x >> 3)) mod 8,
   // a rotation of the low bits, so the map is injective. The four spatial

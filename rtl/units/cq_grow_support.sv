@@ -16,6 +16,7 @@ module cq_grow_support
     input  logic              scrub_enable,
     output logic              scrub_idle,
     input  logic [STEP_W-1:0] step,
+    input  cq_pass_steps_t    pass_steps,
 
     // edge tokens, one per lane and cycle
     input  logic                                            token_enable,
@@ -34,6 +35,10 @@ module cq_grow_support
     input  cq_support_word_t [GROW_LANES-1:0]               token_word,
     input  cq_vertex_t       [GROW_LANES-1:0]               token_neighbor,
     output logic                                            busy,
+
+    // smallest need of the updates that leave their edge open
+    output logic                                            need_valid,
+    output cq_pass_steps_t                                  need,
 
     // results, in token order within each lane
     output logic           [GROW_LANES-1:0] result_valid,
@@ -277,6 +282,17 @@ module cq_grow_support
   logic [SUPPORT_BANKS-1:0]                 bank_fresh;
   logic [SUPPORT_BANKS-1:0]                 bank_filled;
   logic [SUPPORT_BANKS-1:0]                 bank_scrubbing;
+  logic [SUPPORT_BANKS-1:0]                 bank_need_valid;
+  cq_pass_steps_t [SUPPORT_BANKS-1:0]       bank_need;
+
+  // Growth updates as the checker sees them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUPPORT_BANKS-1:0]                 bank_grow;
+  logic [SUPPORT_BANKS-1:0]                 bank_again;
+  logic [SUPPORT_BANKS-1:0]                 bank_dead;
+  logic [SUPPORT_BANKS-1:0][SUPPORT_W-1:0]  bank_held;
+  logic [SUPPORT_BANKS-1:0][SUPPORT_W-1:0]  bank_target;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < SUPPORT_BANKS; bank++) begin : g_bank
     localparam bit TimeBank = (bank >= SUPPORT_GROUP_BANKS);
@@ -363,10 +379,16 @@ module cq_grow_support
     entry_t                 entry;
     logic                   entry_valid;
     logic                   entry_full;
-    logic   [SUPPORT_W-1:0] grown;
+    logic   [SUPPORT_W-1:0] held;
+    logic   [  SUPPORT_W:0] grown;
     logic   [   WEIGHT_W:0] weight_units;
     logic   [SUPPORT_W-1:0] target;
     logic                   becomes_full;
+    logic                   again;
+    logic   [  SUPPORT_W:0] remaining;
+    cq_pass_steps_t         need_next;
+    logic                   need_valid_q;
+    cq_pass_steps_t         need_q;
     logic                   token_now;
     logic                   grow_write;
     logic                   scrub_write;
@@ -400,10 +422,11 @@ module cq_grow_support
 
     assign entry_valid  = (entry.tag == gen);
     assign entry_full   = entry_valid && entry.full;
-    assign grown        = (entry_valid ? entry.support : '0) + 1'b1;
+    assign held         = entry_valid ? entry.support : '0;
+    assign grown        = {1'b0, held} + (SUPPORT_W + 1)'(pass_steps);
     assign weight_units = {1'b0, stage2.weight} + 1'b1;
     assign target       = SUPPORT_W'({weight_units, 1'b0});
-    assign becomes_full = stage2.dead || (grown >= target);
+    assign becomes_full = stage2.dead || (grown >= {1'b0, target});
 
     assign token_now    = stage2.valid && (stage2.op == OP_TOKEN);
     assign grow_write   = token_now && !stage2.scan && !entry_full;
@@ -421,7 +444,7 @@ module cq_grow_support
         write_next.data.tag       = gen;
         write_next.data.full_step = step;
         write_next.data.full      = becomes_full;
-        write_next.data.support   = becomes_full ? target : grown;
+        write_next.data.support   = becomes_full ? target : grown[SUPPORT_W-1:0];
       end else if (scrub_write) begin
         write_next.valid    = 1'b1;
         write_next.word     = stage2.word;
@@ -443,18 +466,62 @@ module cq_grow_support
       end
     end
 
+    // -------------------------------------------------------------------------
+    // Need of an open edge
+    // -------------------------------------------------------------------------
+    // A word grown earlier in this pass grows from both ends, so it fills in
+    // half of its remaining half-steps, rounded up
+    assign again     = entry_valid && (entry.full_step == step);
+    assign remaining = {1'b0, target} - grown;
+    assign need_next = again ? cq_pass_steps_t'((remaining + 1'b1) >> 1)
+                             : cq_pass_steps_t'(remaining);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_valid_q <= 1'b0;
+      end else begin
+        need_valid_q <= grow_write && !becomes_full;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      need_q <= need_next;
+    end
+
+    assign bank_need_valid[bank] = need_valid_q;
+    assign bank_need[bank] = need_q;
     assign bank_token[bank] = token_now;
     assign bank_lane[bank] = stage2.lane;
     assign bank_lookup[bank] = stage2.valid && (stage2.op == OP_LOOKUP);
     assign bank_full[bank] = entry_full;
     assign bank_fresh[bank] = entry_full && (entry.full_step == step);
     assign bank_filled[bank] = grow_write && becomes_full;
+    assign bank_grow[bank] = grow_write;
+    assign bank_again[bank] = again;
+    assign bank_dead[bank] = stage2.dead;
+    assign bank_held[bank] = held;
+    assign bank_target[bank] = target;
     assign bank_scrubbing[bank] = (stage0.valid && stage0.op == OP_SCRUB)
         || (stage1.valid && stage1.op == OP_SCRUB) || (stage2.valid && stage2.op == OP_SCRUB)
         || (write_q.valid && !write_q.grow);
   end
 
   assign scrub_idle = !(|bank_scrubbing);
+
+  // ===========================================================================
+  // Smallest need
+  // ===========================================================================
+
+  always_comb begin
+    need_valid = 1'b0;
+    need       = cq_pass_steps_t'(PASS_STEPS_MAX);
+    for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
+      if (bank_need_valid[bank]) begin
+        need_valid = 1'b1;
+        if (bank_need[bank] < need) need = bank_need[bank];
+      end
+    end
+  end
 
   // ===========================================================================
   // Lane results

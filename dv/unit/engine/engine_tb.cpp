@@ -1089,6 +1089,7 @@ struct DecodeFigures {
   uint64_t load         = 0;
   uint64_t start        = 0;
   int      steps        = 0;
+  int      passes       = 0;
   int      empty_steps  = 0;
   int      empty_runs   = 0;
   uint64_t pass         = 0;
@@ -1113,7 +1114,8 @@ DecodeFigures summarize(const DecodeCycles& decode, const Observed& seen) {
   figures.peel     = seen.cycles - seen.grow_cycles;
   figures.load     = decode.load;
   figures.start    = decode.start;
-  figures.steps    = static_cast<int>(decode.steps.size());
+  figures.steps    = seen.steps;
+  figures.passes   = static_cast<int>(decode.steps.size());
   figures.peel_run = decode.peel_run;
   figures.tail     = decode.released && decode.release > decode.last_retire ? decode.release - decode.last_retire : 0;
   figures.sum.check = decode.first_check;
@@ -1258,6 +1260,7 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     figure("growth cycles", [](const DecodeFigures& row) { return row.grow; });
     figure("peel cycles", [](const DecodeFigures& row) { return row.peel; });
     figure("steps G", [](const DecodeFigures& row) { return static_cast<uint64_t>(row.steps); });
+    figure("passes", [](const DecodeFigures& row) { return static_cast<uint64_t>(row.passes); });
     figure("idle and start", [](const DecodeFigures& row) { return row.start; });
     figure("defect load", [](const DecodeFigures& row) { return row.load; });
     figure("pass, popping", [](const DecodeFigures& row) { return row.sum.issue; });
