@@ -223,13 +223,14 @@ depends on them, and the reference model need not follow them.
   cycle are applied one per cycle, the lowest lane first. A held update is
   retried unchanged in the next cycle.
 - A pass may apply ``k`` growth steps at once when no edge can fill in its
-  first ``k-1`` steps. Every token of the pass adds ``k`` half-steps to its
-  edge, and support saturates at full. An edge grown from both of its ends
-  in one pass receives ``k`` half-steps from each. Both tokens name the one
-  bank that holds the edge, so the update of the lower lane, or of the
-  earlier cycle, is applied first. The edge becomes full at the update that
-  fills it, and only that update records a fusion event. The full edges,
-  fusion events and ``G`` are those of ``k`` single steps.
+  first ``k-1`` steps. Every support update of the pass, one for each edge
+  of an active vertex, adds ``k`` half-steps, and support saturates at
+  full. An edge grown from both of its ends in one pass receives ``k``
+  half-steps from each. Both updates name the one bank that holds the edge,
+  so the update of the lower lane, or of the earlier cycle, is applied
+  first. The edge becomes full at the update that fills it, and only that
+  update records a fusion event. The full edges, fusion events and ``G`` are
+  those of ``k`` single steps.
 - Fusion events enter the fusion store in the cycle their edge becomes
   full, lanes in ascending order. The events of one cycle are stored
   together or dropped together. After a drop, a recovery scan of the
