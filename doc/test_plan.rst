@@ -253,6 +253,21 @@ With ``+fail_fast``, as in the mutant runs, the bench stops at the first
 failure of any kind and names it: a watchdog, a port check, a scoreboard
 mismatch, a model or stimulus error, a missed cycle bound or a failed test.
 
+The round release is checked in every cycle of every decode. Within a
+decode ``final_layers`` must never fall, and no toggle of a layer below it
+may follow. When the count passes a layer, the toggles of that layer
+delivered so far must equal those of the model. While the peel stream is
+still running, the count must stay at or below the layer of the last
+defect taken less ``R'``, which the bench takes from the model as the
+largest number of layers by which a peeled cluster reaches below its
+lowest defect. This bound holds for the release of Decoding Algorithm
+section 4.6 and for the planned release of architecture section 6.2.4.
+
+``engine_overflow_overlap`` runs on a second build of the bench whose
+fusion store holds 64 events (``EVENT_DEPTH``) instead of 512. It is the
+only test of the part ``events``, which ``make test`` and the regression
+run on that build.
+
 .. list-table:: Engine tests
    :header-rows: 1
    :widths: 32 68
@@ -289,6 +304,51 @@ mismatch, a model or stimulus error, a missed cycle bound or a failed test.
    * - ``engine_open_top_w1``
      - A lone defect that reaches the open top of a normal window of one
        round.
+   * - ``engine_fence_union_tail``
+     - Defect ``x``, the lowest of the window, is joined in the first step
+       to the highest defect over a class-0 time edge, behind three or
+       five pairs over class-0 edges in its layer, at d = 9 and 17. The
+       union of ``x`` is the last of four or more unions of the step, and
+       ``x`` is the first vertex popped in the second pass, where it must
+       not grow. A lone defect at the boundary keeps growth going.
+   * - ``engine_late_pop_link``
+     - Vertex ``x`` joins defect ``a`` over a dead qubit in the first
+       step, and the class-1 edge from ``a`` to defect ``b`` fills at the
+       token of ``b`` in a later pass, while ``x`` is popped after every
+       survivor of that pass. The cluster of ``x`` is active (link in the
+       second pass) or inactive (link in the third), and dead qubits at
+       ``b`` set the link direction both ways. Zero to six lone defects
+       move the pop of ``x`` back by one vertex each, so that it falls on
+       other lanes and cycles than the union.
+   * - ``engine_pass_count_d17``
+     - One central defect in a closed window of 17 or 34 layers at d = 17
+       with every edge of class 3. ``G`` of the model must not exceed
+       ``G_MAX = 4*(d-1)`` (64), and ``G`` of the engine must equal it.
+   * - ``engine_release_reach``
+     - A chain of six defects in layer 2 and a pair in layer 3 give a long
+       tree with lowest layer 2 and a short tree with lowest layer 3. A
+       lone boundary defect in layer 4 grows down its class-0 time edges
+       and reaches layer 1 in the step in which its boundary edge fills,
+       so its cluster has ``R'`` = 3. The bench checks this shape on the
+       model. Windows are at d = 9 and 17, with the correction port always
+       ready or ready in 30 % of the cycles.
+   * - ``engine_collapse_classes``
+     - A boundary defect whose boundary edges take each class from 0 to 3,
+       a defect holding a chain of zero to two dead qubits, and a chain
+       ``v``, ``w``, ``q`` in which ``w`` joins ``q`` over a dead qubit so
+       that the class-3 edge ``v-w``, grown from both ends, has 5
+       half-steps left for a pass of ``k = 3``. Every combination is run in
+       both graphs at d = 9.
+   * - ``engine_random_classes_d3``, ``_d5``, ``_d9``, ``_d17``
+     - Random windows as in ``engine_random_d3`` to ``_d17``, with a
+       random weight class on every edge, from a seed of their own.
+   * - ``engine_overflow_overlap``
+     - Every vertex of the even layers of a closed window of 8 layers is a
+       defect, at d = 5 and 9, so each vertex of an odd layer is joined
+       from below and from above in the same step and the fusion store
+       overflows. With class-0 time edges this happens in a plain second
+       step. With class-1 time edges and class-3 spatial edges the second
+       pass applies ``k = 3`` steps and fills every edge at once.
 
 2.3 Root table tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -876,6 +936,50 @@ points are listed below.
        consecutive cycles.
    * - ``cover_output_stall_long``
      - A record beat waits for TREADY for more than 100 cycles.
+
+The engine tests of the planned growth and release schedule aim at events
+inside the engine that the records cannot show. The cover points that
+confirm these events are listed below. They belong to the RTL of that
+schedule and are not yet part of ``cq_cover_points``, so until they are
+added these tests check the records, ``G`` and the release only.
+
+.. list-table:: Cover points of the planned schedule
+   :header-rows: 1
+   :widths: 38 32 30
+
+   * - Cover point
+     - Hit when
+     - Test
+   * - ``cover_uf_find_takes_union``
+     - A walker of a growth find of pass ``s+1`` takes the commit of a
+       union of step ``s`` in place of its read.
+     - ``engine_fence_union_tail``
+   * - ``cover_uf_side_stays_tagged``
+     - A finished growth-find side sees its end written as a child tagged
+       with its pass and stays there, on a lane other than that of the
+       union.
+     - ``engine_late_pop_link``
+   * - ``cover_grow_overflow_collapsed``
+     - The fusion store overflows in a pass with ``k > 1``.
+     - ``engine_overflow_overlap``
+   * - ``cover_uf_union_repeated``
+     - A union of the recovery scan finds both operands in one cluster.
+     - ``engine_overflow_overlap``
+   * - ``cover_grow_collapsed_pass``
+     - A pass applies ``k > 1`` steps.
+     - ``engine_collapse_classes``, ``engine_pass_count_d17``
+   * - ``cover_grow_collapse_both_ends``
+     - The second token of a pass with ``k > 1`` fills an edge grown from
+       both ends.
+     - ``engine_collapse_classes``
+   * - ``cover_peel_release_in_flight``
+     - ``final_layers`` rises while a tree is in flight and the peel stream
+       has not ended.
+     - ``engine_release_reach``
+
+``cover_fusion_overflow_scan`` and ``cover_peel_tree_out_of_order`` already
+cover the overflow of ``engine_overflow_overlap`` and the short tree of
+``engine_release_reach``.
 
 5 Coverage
 ----------

@@ -44,18 +44,51 @@ FLAGS := --cc --exe --build -j 2 --assert \
          +define+CQ_MAX_DISTANCE=17 \
          -y rtl/units -y rtl/common \
          --top-module engine_wrap -O3 --output-split-cfuncs 200 --output-groups 0 \
-         -CFLAGS "-std=c++17 -O2 -I$(MODEL)" \
-         --Mdir $(BUILD)
+         -CFLAGS "-std=c++17 -O2 -I$(MODEL)"
 
 RUN := $(BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7
 
+# -----------------------------------------------------------------------------
+# Reduced fusion store
+# -----------------------------------------------------------------------------
+# The tests of the events part need a fusion store small enough to overflow
+# in one step of a directed window, so they run on a second build of the
+# bench. The bench runs only the events part when it sees this depth.
+EVENTS_DEPTH := 64
+EVENTS_BUILD := $(BUILD)_events
+EVENTS_TESTS := engine_overflow_overlap
+EVENTS_RUN   := $(EVENTS_BUILD)/Vengine_wrap +verilator+rand+reset+2 +verilator+seed+7
+
+# A test named in RUN_ARGS runs on the build that holds it
+SELECTED := $(patsubst +test=%,%,$(filter +test=%,$(RUN_ARGS)))
+ifneq ($(filter $(EVENTS_TESTS),$(SELECTED)),)
+TEST_RUNS := events
+else ifneq ($(SELECTED),)
+TEST_RUNS := full
+else
+TEST_RUNS := full events
+endif
+
 .PHONY: test part parts build sustain profile clean
 
+# Each build prints its own totals, which are added into one line
 test:
 	@mkdir -p $(dir $(BUILD))
 	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
 	  { tail -30 $(BUILD).log; echo "FAIL engine_build"; echo "0 passed, 1 failed"; exit 1; }
-	@$(RUN) $(RUN_ARGS)
+	@passed=0; failed=0; \
+	for run in $(TEST_RUNS); do \
+	  if [ $$run = full ]; then bench="$(RUN)"; else bench="$(EVENTS_RUN) +part=events"; fi; \
+	  $$bench $(RUN_ARGS) 2>&1 | tee $(BUILD)_$$run.out | grep --line-buffered -vE '^[0-9]+ passed, [0-9]+ failed$$'; \
+	  totals=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)_$$run.out | tail -n 1); \
+	  if [ -z "$$totals" ]; then echo "FAIL engine_$$run (the bench printed no totals)"; failed=$$((failed + 1)); \
+	  else \
+	    passed=$$((passed + $$(echo "$$totals" | cut -d' ' -f1))); \
+	    failed=$$((failed + $$(echo "$$totals" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -gt 0
 
 # Regression parts, listed by the bench and run on a bench built beforehand,
 # so that parts side by side never build it at the same time
@@ -64,7 +97,7 @@ parts:
 
 part:
 	@test -n "$(PART)" || { echo "FAIL engine_part (no PART given)"; echo "0 passed, 1 failed"; exit 1; }
-	@$(RUN) +part=$(PART) $(RUN_ARGS)
+	@$(if $(filter events,$(PART)),$(EVENTS_RUN),$(RUN)) +part=$(PART) $(RUN_ARGS)
 
 # Full window sweep for the sustained range, kept out of the regression. The
 # four distance groups run side by side and take similar times.
@@ -103,13 +136,18 @@ profile:
 	for condition in 0 1 2; do cat $(PROFILE_LOGS)/condition_$$condition.log; done; \
 	exit $$status
 
-build: $(BUILD)/Vengine_wrap
+build: $(BUILD)/Vengine_wrap $(EVENTS_BUILD)/Vengine_wrap
 
 # Verilator reads the RTL by paths relative to ROOT, because the file names
 # end up in the generated C++ and would otherwise differ between mutant copies
 $(BUILD)/Vengine_wrap: $(SOURCES) $(FOUND) $(BENCH) $(MODEL)/cq_model.h
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && $(VERILATOR) $(FLAGS) $(SOURCES:$(ROOT)/%=%) $(BENCH) -o Vengine_wrap
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) --Mdir $(BUILD) $(SOURCES:$(ROOT)/%=%) $(BENCH) -o Vengine_wrap
+
+$(EVENTS_BUILD)/Vengine_wrap: $(SOURCES) $(FOUND) $(BENCH) $(MODEL)/cq_model.h
+	@mkdir -p $(EVENTS_BUILD)
+	cd $(ROOT) && $(VERILATOR) $(FLAGS) -GEVENT_DEPTH=$(EVENTS_DEPTH) --Mdir $(EVENTS_BUILD) \
+	  $(SOURCES:$(ROOT)/%=%) $(BENCH) -o Vengine_wrap
 
 clean:
-	rm -rf $(BUILD) $(BUILD).log
+	rm -rf $(BUILD) $(BUILD).log $(EVENTS_BUILD) $(BUILD)_full.out $(BUILD)_events.out

@@ -112,7 +112,12 @@ class Bench {
     return false;
   }
 
-  Observed run(const Decode& decode) {
+  int event_depth() {
+    settle();
+    return dut_->event_depth;
+  }
+
+  Observed run(const Decode& decode, const EngineResult* expect = nullptr) {
     Observed seen;
     load_bank(decode.bank, rng() & 1);
     load_geometry(decode);
@@ -129,6 +134,18 @@ class Bench {
     uint64_t done_cycle = 0;
     uint64_t grow_cycle = 0;
     bool reached_commit = false;
+
+    // release bounds from the model
+    std::map<int, std::set<Toggle>> expected_layers;
+    int reach = 0;
+    if (expect) {
+      for (const Toggle& toggle : expect->toggles) expected_layers[toggle.layer].insert(toggle);
+      for (const cqm::ClusterInfo& cluster : expect->clusters)
+        if (cluster.defects > 0 && cluster.lowest_layer < commit)
+          reach = std::max(reach, cluster.lowest_defect.layer - cluster.lowest_layer);
+    }
+    int released   = 0;
+    int peel_floor = -1;
 
     auto problem = [&seen, &decode, this](const std::string& text) {
       std::string line = "cycle " + std::to_string(cycle) + ": " + text;
@@ -172,6 +189,9 @@ class Bench {
       int final_layers = dut_->final_layers;
       if (phase >= 2 && !done_seen) {
         if (final_layers < last_final) problem("final_layers fell from " + std::to_string(last_final));
+        else if (final_layers < released)
+          problem("final_layers " + std::to_string(final_layers) + " below " + std::to_string(released) +
+                  " reached earlier");
         if (final_layers > commit) problem("final_layers " + std::to_string(final_layers) + " above commit layers");
         if (final_layers == commit) reached_commit = true;
       } else if (phase < 2 && final_layers != 0) {
@@ -179,14 +199,37 @@ class Bench {
       }
       last_final = final_layers;
 
+      // A cluster not yet started has its lowest defect at or above the last
+      // defect taken and reaches at most R' below it, so while the stream
+      // runs the count stays at or below that layer less R'.
+      if (expect && phase == 2) {
+        int bound = peel_floor < 0 ? 0 : std::max(0, peel_floor - reach);
+        if (final_layers > bound)
+          problem("final_layers " + std::to_string(final_layers) + " with the peel stream at layer " +
+                  std::to_string(peel_floor) + " and R' " + std::to_string(reach));
+      }
+
       if (dut_->correction_valid && dut_->correction_ready) {
         Toggle toggle{static_cast<int>(dut_->correction_layer), static_cast<int>(dut_->correction_row),
                       static_cast<int>(dut_->correction_col)};
-        if (toggle.layer < final_layers)
+        if (toggle.layer < std::max(final_layers, released))
           problem("toggle for layer " + std::to_string(toggle.layer) + " after final_layers " +
-                  std::to_string(final_layers));
+                  std::to_string(std::max(final_layers, released)));
         if (done_seen) problem("toggle after done");
         if (!seen.toggles.erase(toggle)) seen.toggles.insert(toggle);
+      }
+
+      // every layer the count passes holds the toggles of the model
+      if (phase >= 2 && final_layers > released) {
+        for (int layer = released; expect && layer < final_layers; layer++) {
+          std::set<Toggle> layer_toggles;
+          for (const Toggle& toggle : seen.toggles)
+            if (toggle.layer == layer) layer_toggles.insert(toggle);
+          if (layer_toggles != expected_layers[layer])
+            problem("layer " + std::to_string(layer) + " released with " + std::to_string(layer_toggles.size()) +
+                    " toggles against " + std::to_string(expected_layers[layer].size()) + " of the model");
+        }
+        released = final_layers;
       }
       if (dut_->carry_valid && dut_->carry_ready) {
         int pos = dut_->carry_pos;
@@ -217,6 +260,7 @@ class Bench {
       // handshakes on the defect streams
       if (offer && ((phase == 0 && dut_->grow_ready) || (phase == 2 && dut_->peel_ready))) {
         offer = false;
+        if (phase == 2 && !empty) peel_floor = stream[next].layer;
         if (empty || ++next == stream.size()) {
           phase++;
           next = 0;
@@ -456,7 +500,7 @@ bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nu
                        std::to_string(expect.steps));
   if (fail_fast && !problems.empty()) stop_early("model or stimulus error", describe(decode), problems);
 
-  Observed seen = bench.run(decode);
+  Observed seen = bench.run(decode, problems.empty() ? &expect : nullptr);
   problems.insert(problems.end(), seen.problems.begin(), seen.problems.end());
   if (!seen.finished && !bench.reset()) problems.push_back("init_done never rose after the reset that follows a hang");
   if (seen.finished) {
@@ -618,6 +662,273 @@ std::vector<Vertex> all_vertices(const Bank& bank, int graph, const Geometry& ge
       if (live(bank, graph, geometry.distance, p))
         list.push_back(Vertex{t, cqm::pos_row(SIZES, graph, p), cqm::pos_k(SIZES, graph, p)});
   return list;
+}
+
+// -----------------------------------------------------------------------------
+// Planned schedule stimulus
+// -----------------------------------------------------------------------------
+int position_of(int graph, const Vertex& v) { return cqm::stab_pos(SIZES, graph, v.row, v.k); }
+
+void set_spatial_class(Decode& decode, const Vertex& v, int direction, int weight_class) {
+  decode.bank.spatial_class[decode.graph][edge_qubit(decode.graph, v, direction)] =
+      static_cast<uint8_t>(weight_class);
+}
+
+void set_time_class(Decode& decode, const Vertex& v, int weight_class) {
+  decode.bank.time_class[decode.graph][position_of(decode.graph, v)] = static_cast<uint8_t>(weight_class);
+}
+
+// Every spatial edge of v that ends at a boundary
+std::vector<int> boundary_directions(const Decode& decode, const Vertex& v) {
+  std::vector<int> list;
+  Vertex other;
+  for (int direction = NW; direction <= SE; direction++)
+    if (edge_present(decode.graph, decode.geometry.distance, v, direction) &&
+        !neighbor(decode.bank, decode.graph, decode.geometry, v, direction, other))
+      list.push_back(direction);
+  return list;
+}
+
+// v and its spatial neighbours in the same layer
+std::set<Vertex> around(const Decode& decode, const Vertex& v) {
+  std::set<Vertex> list{v};
+  Vertex other;
+  for (int direction = NW; direction <= SE; direction++)
+    if (neighbor(decode.bank, decode.graph, decode.geometry, v, direction, other)) list.insert(other);
+  return list;
+}
+
+// Spatial pairs over class-0 edges in one layer, above a given address and
+// clear of the blocked vertices and of each other
+void add_pairs(Decode& decode, int layer, const Vertex& above, int count, std::set<Vertex>& blocked) {
+  int graph = decode.graph;
+  for (const Vertex& a : all_vertices(decode.bank, graph, decode.geometry)) {
+    if (count == 0) break;
+    if (a.layer != layer || !(above < a) || blocked.count(a)) continue;
+    for (int direction : {SW, SE}) {
+      Vertex b;
+      if (!neighbor(decode.bank, graph, decode.geometry, a, direction, b) || blocked.count(b)) continue;
+      set_spatial_class(decode, a, direction, 0);
+      decode.defects.push_back(a);
+      decode.defects.push_back(b);
+      for (const Vertex& v : {a, b})
+        for (const Vertex& near : around(decode, v)) blocked.insert(near);
+      count--;
+      break;
+    }
+  }
+}
+
+// Union tail at the fence. Defect x is the lowest vertex and y, above it
+// over a class-0 time edge, the highest. The pairs fill at their second
+// ends before y is popped, so the union of x and y is the last of the step,
+// and x is the first survivor popped in the next pass. A lone defect at the
+// boundary keeps growth going past the first step.
+Decode fence_union_tail(int distance, int graph, int offset, int pairs) {
+  Decode decode = directed("fence union tail", graph, distance, 4, closed_window(distance, 6));
+  uniform_classes(decode.bank, 2, 2);
+  Vertex x = central_vertex(decode.bank, graph, distance, 1, offset);
+  Vertex y{2, x.row, x.k};
+  set_time_class(decode, x, 0);
+
+  std::set<Vertex> blocked;
+  for (const Vertex& near : around(decode, x))
+    for (const Vertex& far : around(decode, near)) blocked.insert(far);
+  Vertex lone = boundary_vertex(decode.bank, graph, distance, 1, 1000);
+  for (const Vertex& near : around(decode, lone)) blocked.insert(near);
+
+  decode.defects = {x, y, lone};
+  add_pairs(decode, 1, x, pairs, blocked);
+  return decode;
+}
+
+// Late pop of x after a union that links its root. Defect a holds x over a
+// dead qubit from the first step, and its class-1 edge to defect b fills at
+// the token of b in the pass of the link. Joined vertices are popped after
+// every survivor, so the fillers above b move the pop of x back by one
+// vertex each. In the inactive form a second defect joins a over a dead
+// qubit in the first step, and the link comes one pass later. The joined
+// vertices of b set the size of its cluster, and with it the direction of
+// the link.
+Decode late_pop_link(int distance, int graph, bool inactive, bool large, int fillers) {
+  Decode decode = directed("late pop link", graph, distance, 4, closed_window(distance, 6));
+  uniform_classes(decode.bank, 3, 3);
+  const Geometry& geometry = decode.geometry;
+  Vertex a = central_vertex(decode.bank, graph, distance, 2, 0);
+  Vertex b, x, partner, first, second, third;
+  neighbor(decode.bank, graph, geometry, a, SE, b);
+  neighbor(decode.bank, graph, geometry, a, NW, x);
+  set_spatial_class(decode, a, SE, 1);
+  decode.bank.dead_qubit[edge_qubit(graph, a, NW)] = true;
+  decode.defects = {a, b};
+
+  if (inactive) {
+    neighbor(decode.bank, graph, geometry, a, NE, partner);
+    decode.bank.dead_qubit[edge_qubit(graph, a, NE)] = true;
+    decode.defects.push_back(partner);
+  }
+  if (large) {
+    neighbor(decode.bank, graph, geometry, b, SE, first);
+    neighbor(decode.bank, graph, geometry, b, SW, second);
+    decode.bank.dead_qubit[edge_qubit(graph, b, SE)] = true;
+    decode.bank.dead_qubit[edge_qubit(graph, b, SW)] = true;
+    // a third joined vertex, one step later, outweighs the three of a
+    if (inactive && neighbor(decode.bank, graph, geometry, first, SE, third))
+      decode.bank.dead_qubit[edge_qubit(graph, first, SE)] = true;
+  }
+
+  for (int index = 0; index < fillers; index++) {
+    Vertex filler = boundary_vertex(decode.bank, graph, distance, 4, 2 * index);
+    if (std::find(decode.defects.begin(), decode.defects.end(), filler) == decode.defects.end())
+      decode.defects.push_back(filler);
+  }
+  return decode;
+}
+
+// Fusion store overflow. Every vertex of the even layers is a defect, so
+// the odd layers between them are joined twice, once from below and once
+// from above. With class-0 time edges they join in the plain second step.
+// With class-1 time edges and class-3 spatial edges every open edge needs
+// three more steps after the first, so the second pass applies k = 3 and
+// fills every time edge and every spatial edge of the even layers at once.
+Decode overflow_overlap(int distance, int graph, bool collapsed) {
+  Decode decode = directed(collapsed ? "overflow k 3" : "overflow plain", graph, distance, 4,
+                           closed_window(distance, 8));
+  uniform_classes(decode.bank, 3, collapsed ? 1 : 0);
+  for (const Vertex& v : all_vertices(decode.bank, graph, decode.geometry))
+    if (v.layer % 2 == 0) decode.defects.push_back(v);
+  decode.limit = 400000;
+  return decode;
+}
+
+// One central defect with class-3 edges in a closed window, the longest
+// growth the bound of the pass tags allows for
+Decode pass_count(int graph, int layers) {
+  Decode decode = directed("pass count", graph, 17, 17, closed_window(17, layers));
+  uniform_classes(decode.bank, 3, 3);
+  decode.defects = {central_vertex(decode.bank, graph, 17, layers / 2, 0)};
+  decode.limit   = 200000;
+  return decode;
+}
+
+// Release beside a tree in flight. A chain of six defects over class-0
+// edges in layer 2 makes a long tree with lowest layer 2, and a pair in
+// layer 3 a short one that ends first. A lone defect in layer 4 at the
+// boundary grows down its class-0 time edges and reaches layer 1 in the
+// step in which its class-2 boundary edge fills, so its cluster has lowest
+// defect 4, lowest layer 1 and R' 3.
+Decode release_reach(int distance, int graph, double ready) {
+  Decode decode = directed("release reach", graph, distance, 4, closed_window(distance, 8));
+  uniform_classes(decode.bank, 3, 3);
+  const Geometry& geometry = decode.geometry;
+
+  Vertex deep = boundary_vertex(decode.bank, graph, distance, 4, 0);
+  set_time_class(decode, deep, 0);
+  for (int direction : boundary_directions(decode, deep)) set_spatial_class(decode, deep, direction, 2);
+  decode.defects = {deep};
+
+  // chain and pair away from the deep cluster
+  std::set<Vertex> blocked;
+  for (int layer : {2, 3}) {
+    Vertex flat{layer, deep.row, deep.k};
+    for (const Vertex& near : around(decode, flat))
+      for (const Vertex& far : around(decode, near)) blocked.insert(Vertex{2, far.row, far.k});
+  }
+  std::vector<Vertex> chain{central_vertex(decode.bank, graph, distance, 2, 1)};
+  while (chain.size() < 6) {
+    Vertex next;
+    int direction = NW;
+    for (int turn : {SE, SW, NE, NW}) {
+      direction = turn;
+      if (neighbor(decode.bank, graph, geometry, chain.back(), turn, next) && !blocked.count(next) &&
+          std::find(chain.begin(), chain.end(), next) == chain.end())
+        break;
+      direction = -1;
+    }
+    if (direction < 0) break;
+    set_spatial_class(decode, chain.back(), direction, 0);
+    chain.push_back(next);
+  }
+
+  // an odd chain would stay active, so its last class-0 edge leads nowhere
+  if (chain.size() % 2) chain.pop_back();
+  for (const Vertex& v : chain) {
+    decode.defects.push_back(v);
+    for (const Vertex& near : around(decode, v))
+      for (const Vertex& far : around(decode, near)) blocked.insert(far);
+  }
+
+  // the pair takes a vertex of layer 3 clear of the chain in every layer
+  for (const Vertex& v : all_vertices(decode.bank, graph, geometry)) {
+    if (v.layer != 3 || blocked.count(Vertex{2, v.row, v.k})) continue;
+    Vertex other;
+    if (!neighbor(decode.bank, graph, geometry, v, SE, other) || blocked.count(Vertex{2, other.row, other.k}))
+      continue;
+    set_spatial_class(decode, v, SE, 0);
+    decode.defects.push_back(v);
+    decode.defects.push_back(other);
+    break;
+  }
+  decode.ready = ready;
+  return decode;
+}
+
+// Release reach shape by the model: trees with lowest layer 2 and 3 and a
+// cluster with lowest defect 4 and lowest layer 1. The clusters are listed
+// when the shape is missing.
+bool release_shape(const Decode& decode, std::string& clusters) {
+  EngineResult result = cqm::decode_window(decode.bank, decode.graph, decode.geometry, decode.defects);
+  bool low = false, short_tree = false, deep = false;
+  for (const cqm::ClusterInfo& cluster : result.clusters) {
+    low        = low || (cluster.lowest_layer == 2 && cluster.defects >= 4);
+    short_tree = short_tree || (cluster.lowest_layer == 3 && cluster.defects == 2);
+    deep       = deep || (cluster.lowest_defect.layer == 4 && cluster.lowest_layer == 1);
+    clusters += " (" + std::to_string(cluster.defects) + " defects, lowest defect layer " +
+                std::to_string(cluster.lowest_defect.layer) + ", lowest layer " +
+                std::to_string(cluster.lowest_layer) + ")";
+  }
+  return low && short_tree && deep;
+}
+
+// Collapsed passes over classes 0 to 3. Defect u at the boundary has its
+// boundary edges in the class under test. Defect t holds a chain of dead
+// qubits, whose joins report an active root for the first steps, so that
+// u has grown its nearest edge for that many steps when the first pass
+// with k > 1 comes. In the chain v, w, q the vertex w joins q over a dead
+// qubit in the first step, so the class-3 edge v-w has 3 half-steps after
+// the second step, and its remaining 5 fill at the second token of a pass
+// of k = 3.
+Decode collapse_classes(int graph, int nearest, int chain, bool both_ends) {
+  constexpr int distance = 9;
+  Decode decode = directed("collapse classes", graph, distance, 4, closed_window(distance, 6));
+  uniform_classes(decode.bank, 3, 3);
+  const Geometry& geometry = decode.geometry;
+
+  Vertex u = boundary_vertex(decode.bank, graph, distance, 1, 0);
+  for (int direction : boundary_directions(decode, u)) set_spatial_class(decode, u, direction, nearest);
+  decode.defects = {u};
+
+  Vertex t = boundary_vertex(decode.bank, graph, distance, 5, 1000);
+  decode.defects.push_back(t);
+  Vertex at = t;
+  for (int link = 0; link < chain; link++) {
+    Vertex next;
+    int direction = NW;
+    while (direction <= NE && !neighbor(decode.bank, graph, geometry, at, direction, next)) direction++;
+    if (direction > NE) break;
+    decode.bank.dead_qubit[edge_qubit(graph, at, direction)] = true;
+    at = next;
+  }
+
+  if (both_ends) {
+    Vertex v = central_vertex(decode.bank, graph, distance, 3, 0), w, q;
+    if (neighbor(decode.bank, graph, geometry, v, SE, w) && neighbor(decode.bank, graph, geometry, w, SE, q)) {
+      decode.bank.dead_qubit[edge_qubit(graph, w, SE)] = true;
+      decode.defects.push_back(v);
+      decode.defects.push_back(q);
+    }
+  }
+  return decode;
 }
 
 // -----------------------------------------------------------------------------
@@ -1442,7 +1753,21 @@ const std::vector<std::pair<std::string, std::string>> TEST_PARTS = {
     {"engine_noise_d17_0p1",         "noise"},
     {"engine_noise_d17_0p3",         "noise"},
     {"engine_sustained_range",       "noise"},
+    {"engine_fence_union_tail",      "schedule"},
+    {"engine_late_pop_link",         "schedule"},
+    {"engine_pass_count_d17",        "schedule"},
+    {"engine_release_reach",         "schedule"},
+    {"engine_collapse_classes",      "schedule"},
+    {"engine_random_classes_d3",     "classes"},
+    {"engine_random_classes_d5",     "classes"},
+    {"engine_random_classes_d9",     "classes"},
+    {"engine_random_classes_d17",    "classes"},
+    {"engine_overflow_overlap",      "events"},
 };
+
+// Tests of the events part run only on the bench built with the reduced
+// fusion store, and every other test only on the full one
+constexpr int FULL_EVENT_DEPTH = 512;
 
 // -----------------------------------------------------------------------------
 // Tests
@@ -1477,6 +1802,7 @@ int main(int argc, char** argv) {
   const std::string only_part = plusarg("part");
   const std::string only_test = plusarg("test");
   int picked = 0;
+  const bool reduced_events = bench.event_depth() != FULL_EVENT_DEPTH;
   auto wanted = [&](const std::string& name) {
     auto entry = std::find_if(TEST_PARTS.begin(), TEST_PARTS.end(),
                               [&](const auto& row) { return row.first == name; });
@@ -1485,6 +1811,7 @@ int main(int argc, char** argv) {
       failed++;
       return only_part.empty() && only_test.empty();
     }
+    if ((entry->second == "events") != reduced_events) return false;
     bool pick = (only_part.empty() || entry->second == only_part) && (only_test.empty() || name == only_test);
     if (pick) picked++;
     return pick;
@@ -2137,6 +2464,122 @@ int main(int argc, char** argv) {
                     mean <= ROUND_CYCLES * window ? "yes" : "no");
       }
     verdict("engine_sustained_range", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Union tail at the step fence
+  // ---------------------------------------------------------------------------
+  if (wanted("engine_fence_union_tail")) {
+    Tally tally;
+    for (int distance : {9, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (int offset : {0, 2})
+          for (int pairs : {3, 5}) check(bench, fence_union_tail(distance, graph, offset, pairs), tally);
+    verdict("engine_fence_union_tail", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Late pop behind a union that links its root
+  // ---------------------------------------------------------------------------
+  if (wanted("engine_late_pop_link")) {
+    Tally tally;
+    for (int distance : {9, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (bool inactive : {false, true})
+          for (bool large : {false, true})
+            for (int fillers : {0, 1, 2, 4, 6})
+              check(bench, late_pop_link(distance, graph, inactive, large, fillers), tally);
+    verdict("engine_late_pop_link", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Passes of the longest growth at d = 17
+  // ---------------------------------------------------------------------------
+  // G of the model must itself stay within G_MAX = 4*(d-1), as the pass tag
+  // relies on it.
+  if (wanted("engine_pass_count_d17")) {
+    constexpr int G_MAX = 4 * (17 - 1);
+    Tally tally;
+    for (int graph = 0; graph < 2; graph++)
+      for (int layers : {17, 34}) {
+        Decode decode = pass_count(graph, layers);
+        EngineResult expect = cqm::decode_window(decode.bank, graph, decode.geometry, decode.defects);
+        Observed seen;
+        check(bench, decode, tally, &seen);
+        std::printf("  pass count %s: G %d of the model, %d seen, G_MAX %d\n", describe(decode).c_str(),
+                    expect.steps, seen.steps, G_MAX);
+        if (expect.steps > G_MAX) tally.failures++;
+      }
+    verdict("engine_pass_count_d17", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Release beside a tree in flight
+  // ---------------------------------------------------------------------------
+  if (wanted("engine_release_reach")) {
+    Tally tally;
+    for (int distance : {9, 17})
+      for (int graph = 0; graph < 2; graph++)
+        for (double ready : {1.0, 0.3}) {
+          Decode decode = release_reach(distance, graph, ready);
+          std::string clusters;
+          if (!release_shape(decode, clusters)) {
+            std::printf("  release reach %s: the model gives no clusters of the planned shape, G %d,%s\n",
+                        describe(decode).c_str(),
+                        cqm::decode_window(decode.bank, graph, decode.geometry, decode.defects).steps,
+                        clusters.c_str());
+            tally.failures++;
+          }
+          check(bench, decode, tally);
+        }
+    verdict("engine_release_reach", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Collapsed passes over every weight class
+  // ---------------------------------------------------------------------------
+  if (wanted("engine_collapse_classes")) {
+    Tally tally;
+    for (int graph = 0; graph < 2; graph++)
+      for (int nearest = 0; nearest < 4; nearest++)
+        for (int chain = 0; chain < 3; chain++)
+          for (bool both_ends : {false, true}) check(bench, collapse_classes(graph, nearest, chain, both_ends), tally);
+    verdict("engine_collapse_classes", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Random windows with random weight classes
+  // ---------------------------------------------------------------------------
+  for (int distance : {3, 5, 9, 17}) {
+    std::string name = "engine_random_classes_d" + std::to_string(distance);
+    if (!wanted(name)) continue;
+    std::mt19937_64 local(static_cast<uint64_t>(500 + distance));
+    Tally tally;
+    int count = distance == 17 ? 20 : distance == 9 ? 60 : 100;
+    for (int i = 0; i < count; i++) {
+      Decode decode = random_decode(local, distance, i, false);
+      random_classes(local, decode.bank);
+      decode.name = "random classes d" + std::to_string(distance) + " #" + std::to_string(i);
+      check(bench, decode, tally);
+    }
+    verdict(name, tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Fusion store overflow in an overlapped step
+  // ---------------------------------------------------------------------------
+  if (wanted("engine_overflow_overlap")) {
+    Tally tally;
+    for (int distance : {5, 9})
+      for (int graph = 0; graph < 2; graph++)
+        for (bool collapsed : {false, true}) {
+          Decode decode = overflow_overlap(distance, graph, collapsed);
+          Observed seen;
+          check(bench, decode, tally, &seen);
+          std::printf("  %s %s: G %d, %llu cycles\n", decode.name.c_str(), describe(decode).c_str(), seen.steps,
+                      static_cast<unsigned long long>(seen.cycles));
+        }
+    verdict("engine_overflow_overlap", tally);
   }
 
   for (int distance : {3, 5, 17}) {

@@ -4,7 +4,9 @@
 
 module engine_wrap
   import cq_pkg::*;
-(
+#(
+    parameter int EVENT_DEPTH = 512
+) (
     input logic clk,
     input logic rst_n,
     input logic graph_select,
@@ -56,7 +58,8 @@ module engine_wrap
     output logic [    STEP_W-1:0] steps,
     output logic [GROW_LANES-1:0] uf_lane_fire,
     output logic                  uf_peel_fire,
-    output logic                  init_done
+    output logic                  init_done,
+    output logic [          15:0] event_depth
 );
 
   // ---------------------------------------------------------------------------
@@ -184,7 +187,8 @@ module engine_wrap
     );
 
     cq_grow #(
-        .GRAPH(cq_graph_e'(g))
+        .GRAPH      (cq_graph_e'(g)),
+        .EVENT_DEPTH(EVENT_DEPTH)
     ) u_grow (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -227,6 +231,7 @@ module engine_wrap
   assign uf_lane_fire     = lane_fire_g[graph_select];
   assign uf_peel_fire     = peel_fire_g[graph_select];
   assign init_done        = &init_done_g;
+  assign event_depth      = 16'(EVENT_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Support table load
