@@ -384,7 +384,7 @@ The root table tests are listed below.
        cycle after it. The vertices of the cut decode must read as
        non-members.
    * - ``uf_walk_at_acceptance``
-     - Eight decodes on two trees of height 8. A find on the deepest vertex
+     - Sixteen decodes on two trees of height 8. A find on the deepest vertex
        of one tree is offered on lane 0 beside finds on non-members, and a
        find on the deepest vertex of the other tree follows on lane 1 in the
        next cycle. That find must start its walk in the cycle after its
@@ -392,7 +392,13 @@ The root table tests are listed below.
        cycles plus one cycle per read (``L + 1``) lost to the older walk on
        a shared bank, where ``L`` is the deeper of the two paths in the
        reference. The commit group of the first find adds nothing, as that
-       find was accepted a cycle earlier.
+       find was accepted a cycle earlier. In decodes 8 to 15 a step of pass
+       2 first adds a defect to the root of the first tree and, in every
+       other decode, links the second tree under it. The finds then carry
+       pass 2, which ends them at the roots the step started from, or pass
+       3, which reads past them, and the same bound applies. These decodes
+       draw from a random generator of their own, so the later tests keep
+       their requests.
    * - ``uf_cursor_at_tail``
      - Two decodes of 440 cases. A lead of 1 to 5 root finds, 1 to 5
        defects or one union of two roots is accepted in one cycle, and 1 to
@@ -409,15 +415,63 @@ The root table tests are listed below.
        cycles after each union, so that its first read falls in the cycles
        in which the bank writes the two words of the union. The find must
        report the cluster after the union.
+   * - ``uf_union_behind_find``
+     - Six decodes of 48 cases, case ``n`` in step ``n + 2``. A union of
+       two small clusters is followed in the next cycle by a union of the
+       merged cluster with a third one or by a boundary request on it. A find
+       on a root or a member of the first two clusters is accepted 0 to 9
+       cycles after the first union, with pass ``s`` or, from 2 cycles on,
+       pass ``s+1``. Every offset of 1 to 3 cycles from the acceptance of a
+       lane find to the commit of the union (its response less one cycle)
+       must occur with both passes.
+   * - ``uf_find_after_link``
+     - Four decodes of 40 cases, case ``n`` in step ``n + 2``. A union names
+       a deep member of a tree ``Q`` (3 to 6 links) and the root ``r`` of a
+       tree ``A`` or a member one link below it. Finds of pass ``s`` on ``r``
+       or such a member, on the root of ``Q`` and on another member of
+       ``A`` follow 1 to 3 cycles later, and their walks end while the union
+       still walks. Finds of pass ``s+1`` on the same vertices follow in the
+       next cycle. Half of the cases link ``r`` under the root of ``Q`` (``A``
+       of 1 to 5 vertices) and half link the root of ``Q`` under ``r``
+       (``A`` of 64 or 65). ``A`` is active in half of each, and inactive by
+       an even defect count or its boundary flag otherwise. The test fails
+       unless every find walk was estimated to end before the union
+       committed, from the idle-table timing.
+   * - ``uf_serial_passes``
+     - 150 random decodes at d = 3, 5 and 9 in pass order, one lane in four
+       idle on average, with up to 24 passes. Each step mixes 1 to 16 finds
+       of its pass with up to 9 unions and boundary requests, and finds of
+       pass ``P+1`` follow the last step ``P``. Finds also name vertices that
+       joined in their own step. Peel finds run beside the lanes.
+   * - ``uf_passes_full_rate``
+     - The same in 30 decodes at d = 17 with every lane offering in every
+       cycle, 64 passes in the first decode and 1 to 64 in the others.
 
 Every root table test checks each response against the model, the order
 and count of the responses of each port, that ready does not depend on
 valid, and that a response arrives within ``65 * (6 + 4*L)`` cycles of its
 acceptance, where ``L`` is the deepest path the test has built. Each test
-prints its largest latency.
+prints its largest latency and counts the response fields found wrong.
 
 Every test runs against the sequential reference of the bench, which
-applies the requests of one cycle in port order.
+applies the requests of one cycle in port order. The reference keeps
+``low_defect`` per cluster, which is checked in every response that reports
+a root. For a find of pass ``s`` on a lane it predicts ``grow_active`` as the
+activity of the cluster of the vertex at the start of step ``s``. That start
+is the table state just before the first union or boundary request of pass
+``s`` accepted ahead of the find, or the state at the find when there is
+none. A vertex that was no member at that start reports inactive. The root
+fields of the find are checked only while the root of its cluster at that
+start is still a root, because the find otherwise ends at a child tagged
+with its pass. The prediction is exact when the finds of pass ``s`` mix only
+with the unions and boundary requests of step ``s`` and the finds of pass
+``s+1`` are accepted after the last of them, as the engine sends them. A
+request without a pass of its own carries 0 for a defect, 1 for a union or
+boundary request and 2 for a find, so ``grow_active`` then equals the
+activity of the root. Peel finds ignore passes, and the peel port has no
+``grow_active``. The tests ``uf_serial_passes`` and ``uf_passes_full_rate``
+fail unless some find reported an activity other than that of its root and
+some find ended at a tagged child.
 
 2.4 Support table tests
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -94,6 +94,7 @@ struct RootState {
   Vertex anchor;
   int    anchor_edge  = 0;
   int    lowest_layer = 0;
+  int    low_defect   = 0;
 };
 
 struct Response {
@@ -106,6 +107,9 @@ struct Response {
   RootState root;
   bool      joined = false;
   int       delta  = 0;
+  int       pass   = 0;
+  int       grow_active = -1;
+  bool      root_known  = true;
   uint64_t  taken  = 0;
   uint64_t  bound  = 0;
   size_t    slot   = 0;
@@ -113,14 +117,31 @@ struct Response {
 
 class RootTable {
  public:
-  void clear() { nodes_.clear(); }
+  // Growth finds whose activity at the start of their step differs from the
+  // activity of the root they would reach today, and those that end at a
+  // child tagged with their pass
+  uint64_t start_differs = 0;
+  uint64_t tagged_child  = 0;
 
-  Response apply(Op op, const Vertex& a, const Vertex& b, int edge) {
+  void clear() {
+    nodes_.clear();
+    starts_.clear();
+  }
+
+  // A growth find reports the activity of its cluster at the start of its
+  // step. That start is the table state just before the first union or
+  // boundary request of the same pass, so a copy of every member's root and
+  // activity is taken there. With no such request ahead of the find, the
+  // current root gives the activity. The find stops at the root of its
+  // cluster at that start, so the root fields are known only while that
+  // vertex is still a root. Peel finds ignore passes.
+  Response apply(Op op, const Vertex& a, const Vertex& b, int edge, int pass = 1, bool growth = true) {
     Response rsp;
     rsp.op   = op;
     rsp.a    = a;
     rsp.b    = b;
     rsp.edge = edge;
+    if ((op == UF_UNION || op == UF_BOUNDARY) && !starts_.count(pass)) starts_[pass] = snapshot();
     switch (op) {
       case UF_DEFECT: {
         Node& node = nodes_[a.addr];
@@ -132,6 +153,7 @@ class RootTable {
         node.state.size = 1;
         node.state.parity = 1;
         node.state.lowest_layer = a.layer;
+        node.state.low_defect = a.layer;
         rsp.delta  = 1;
         rsp.member = true;
         rsp.defect = true;
@@ -141,10 +163,24 @@ class RootTable {
       case UF_FIND: {
         auto it = nodes_.find(a.addr);
         rsp.member = it != nodes_.end();
-        if (rsp.member) {
-          rsp.defect = it->second.defect;
-          rsp.root   = nodes_[find(a.addr)].state;
+        if (!rsp.member) break;
+        rsp.defect = it->second.defect;
+        int root = find(a.addr);
+        rsp.root = nodes_[root].state;
+        if (!growth) break;
+        rsp.grow_active = active(root);
+        auto start = starts_.find(pass);
+        if (start == starts_.end()) break;
+        auto was = start->second.find(a.addr);
+        if (was == start->second.end()) {
+          rsp.grow_active = 0;
+          rsp.root_known  = false;
+        } else {
+          rsp.grow_active = was->second.active;
+          rsp.root_known  = nodes_[was->second.root].parent == was->second.root;
         }
+        start_differs += rsp.grow_active != active(root) ? 1 : 0;
+        tagged_child += rsp.root_known ? 0 : 1;
         break;
       }
       case UF_UNION: {
@@ -190,6 +226,7 @@ class RootTable {
               sk.anchor_edge = sg.anchor_edge;
             }
             sk.lowest_layer = std::min(sk.lowest_layer, sg.lowest_layer);
+            sk.low_defect = std::min(sk.low_defect, sg.low_defect);
             nodes_[gone].parent = keep;
             rsp.root  = sk;
             rsp.delta = active(keep) - before;
@@ -259,7 +296,22 @@ class RootTable {
 
   int active(int root) { return nodes_[root].state.parity && !nodes_[root].state.boundary ? 1 : 0; }
 
-  std::map<int, Node> nodes_;
+  struct Start {
+    int root   = 0;
+    int active = 0;
+  };
+
+  std::map<int, Start> snapshot() {
+    std::map<int, Start> start;
+    for (const auto& entry : nodes_) {
+      int root = find(entry.first);
+      start[entry.first] = Start{root, active(root)};
+    }
+    return start;
+  }
+
+  std::map<int, Node>                 nodes_;
+  std::map<int, std::map<int, Start>> starts_;
 };
 
 // -----------------------------------------------------------------------------
@@ -310,6 +362,9 @@ class Bench {
   uint64_t        wraps  = 0;
   uint64_t        held_cycles = 0;
 
+  // Response fields found wrong in the running test, by name
+  std::map<std::string, int> wrong_fields;
+
   // Per-test figures of progress and load
   struct Figures {
     uint64_t latency = 0;
@@ -342,6 +397,12 @@ class Bench {
   bool send(const std::vector<Request>& lane, RootTable& table) {
     Rate rate;
     return drive(lane, {}, table, 0.0, rate);
+  }
+
+  // Lane requests in list order with peel finds beside them
+  bool stream(const std::vector<Request>& lane, const std::vector<Request>& peel, RootTable& table, double idle) {
+    Rate rate;
+    return drive(lane, peel, table, idle, rate);
   }
 
   // Every port runs its own list. A free port offers its next request unless
@@ -442,7 +503,7 @@ class Bench {
         }
         Request req = ports[p][next[p]++];
         if (p == LANES) req = Request{UF_FIND, req.a, req.a, 0};
-        wait[p].push_back(accept(table, req));
+        wait[p].push_back(accept(table, req, p < LANES));
         offer[p] = false;
         progress = true;
       }
@@ -520,7 +581,7 @@ class Bench {
         }
         Request req = slots[n].req;
         if (p == LANES) req = Request{UF_FIND, req.a, req.a, 0};
-        Response rsp = accept(table, req);
+        Response rsp = accept(table, req, p < LANES);
         rsp.slot = n;
         wait[p].push_back(rsp);
         queue[p].pop_front();
@@ -624,7 +685,7 @@ class Bench {
 
   void report(const std::string& text) {
     errors++;
-    if (shown++ < 20) std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text.c_str());
+    if (shown++ < 10) std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text.c_str());
   }
 
   void put_lane(int lane, const Request& req) {
@@ -651,12 +712,13 @@ class Bench {
   int ready_bits() const { return (dut_->lane_ready & ((1 << LANES) - 1)) | (dut_->peel_ready ? 1 << LANES : 0); }
 
   // The path named by a request is measured before it takes effect
-  Response accept(RootTable& table, const Request& req) {
+  Response accept(RootTable& table, const Request& req, bool lane = true) {
     int links = table.depth(req.a.addr);
     if (req.op == UF_UNION) links = std::max(links, table.depth(req.b.addr));
     figures.deepest = std::max(figures.deepest, links);
     uint64_t bound = progress_bound();
-    Response rsp = table.apply(req.op, req.a, req.b, req.edge);
+    Response rsp = table.apply(req.op, req.a, req.b, req.edge, request_pass(req), lane);
+    rsp.pass  = lane ? request_pass(req) : -1;
     rsp.taken = cycle;
     rsp.bound = bound;
     return rsp;
@@ -670,9 +732,11 @@ class Bench {
              std::to_string(latency) + " cycles, bound " + std::to_string(rsp.bound));
   }
 
+  // The peel port has no grow_active, which reads -1
   struct Seen {
     bool member, defect, parity, boundary, anchor_valid, joined;
     int  root, size, anchor_layer, anchor_row, anchor_k, anchor_addr, anchor_edge, lowest_layer, delta;
+    int  low_defect, grow_active;
   };
 
   Seen lane_seen(int lane) const {
@@ -690,7 +754,9 @@ class Bench {
                 get_field(dut_->lane_anchor_addr, lane, VERTEX_W),
                 get_field(dut_->lane_anchor_edge, lane, 3),
                 get_field(dut_->lane_lowest_layer, lane, LAYER_W),
-                signed3(get_field(dut_->lane_active_delta, lane, 3))};
+                signed3(get_field(dut_->lane_active_delta, lane, 3)),
+                get_field(dut_->lane_low_defect, lane, LAYER_W),
+                get_field(dut_->lane_grow_active, lane, 1)};
   }
 
   Seen peel_seen() const {
@@ -700,7 +766,8 @@ class Bench {
                 static_cast<int>(dut_->peel_anchor_layer), static_cast<int>(dut_->peel_anchor_row),
                 static_cast<int>(dut_->peel_anchor_k),     static_cast<int>(dut_->peel_anchor_addr),
                 static_cast<int>(dut_->peel_anchor_edge),  static_cast<int>(dut_->peel_lowest_layer),
-                signed3(dut_->peel_active_delta)};
+                signed3(dut_->peel_active_delta),          static_cast<int>(dut_->peel_low_defect),
+                -1};
   }
 
   static int signed3(int value) { return (value & 4) ? (value & 7) - 8 : (value & 7); }
@@ -712,8 +779,10 @@ class Bench {
 
   void compare(const std::string& port, const Response& expect, const Seen& seen) {
     std::string diff;
-    auto check = [&diff](const char* name, long want, long got) {
-      if (want != got) diff += std::string(" ") + name + " " + std::to_string(want) + "/" + std::to_string(got);
+    auto check = [&](const char* name, long want, long got) {
+      if (want == got) return;
+      diff += std::string(" ") + name + " " + std::to_string(want) + "/" + std::to_string(got);
+      wrong_fields[name]++;
     };
     bool root_fields = false;
     switch (expect.op) {
@@ -722,7 +791,10 @@ class Bench {
         break;
       case UF_FIND:
         check("member", expect.member, seen.member);
-        root_fields = expect.member;
+        if (!expect.member) break;
+        check("defect", expect.defect, seen.defect);
+        if (expect.grow_active >= 0 && seen.grow_active >= 0) check("grow_active", expect.grow_active, seen.grow_active);
+        root_fields = expect.root_known;
         break;
       case UF_UNION:
         check("member", expect.member, seen.member);
@@ -738,12 +810,13 @@ class Bench {
     }
     if (root_fields) {
       const RootState& r = expect.root;
-      check("defect", expect.defect, seen.defect);
+      if (expect.op != UF_FIND) check("defect", expect.defect, seen.defect);
       check("root", r.root, seen.root);
       check("size", r.size, seen.size);
       check("parity", r.parity, seen.parity);
       check("boundary", r.boundary, seen.boundary);
       check("lowest_layer", r.lowest_layer, seen.lowest_layer);
+      check("low_defect", r.low_defect, seen.low_defect);
       check("anchor_valid", r.anchor_valid, seen.anchor_valid);
       if (r.anchor_valid) {
         check("anchor_addr", r.anchor.addr, seen.anchor_addr);
@@ -755,8 +828,8 @@ class Bench {
     }
     if (!diff.empty()) {
       char head[160];
-      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d (want/got):", port.c_str(), op_name(expect.op),
-                    expect.a.addr, expect.b.addr, expect.edge);
+      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d pass=%d (want/got):", port.c_str(),
+                    op_name(expect.op), expect.a.addr, expect.b.addr, expect.edge, expect.pass);
       report(head + diff);
     }
   }
@@ -863,7 +936,7 @@ class Bench {
       }
       if (peel_offer && dut_->peel_ready) {
         const Request& req = peel[peel_next++];
-        peel_wait.push_back(accept(table, Request{UF_FIND, req.a, req.a, 0}));
+        peel_wait.push_back(accept(table, Request{UF_FIND, req.a, req.a, 0}, false));
         peel_offer = false;
         progress = true;
         rate.requests++;
@@ -1403,6 +1476,131 @@ Bench::Ports mixed_kinds(std::mt19937_64& rng, RootTable& table, const Forest& f
   return ports;
 }
 
+// -----------------------------------------------------------------------------
+// Pass-ordered traffic
+// -----------------------------------------------------------------------------
+// Requests follow the planned engine schedule. The finds of pass s mix with
+// the unions and boundary requests of step s, and every request of step s
+// comes ahead of the finds of pass s+1. Finds also name vertices that joined
+// in their own step and vertices that are no members.
+struct PassPlan {
+  std::vector<Request> load;
+  std::vector<Request> steps;
+  std::vector<Request> peel;
+};
+
+PassPlan make_pass_plan(std::mt19937_64& rng, int distance, int layers, double density, int passes,
+                        bool peel_beside) {
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::vector<Vertex> live = live_vertices(static_cast<int>(rng() & 1), distance, layers);
+  std::map<int, size_t> index;
+  for (size_t n = 0; n < live.size(); n++) index[live[n].addr] = n;
+  size_t slice = live.size() / static_cast<size_t>(layers);
+
+  PassPlan plan;
+  std::vector<Vertex> members;
+  std::map<int, bool> is_member;
+  auto add = [&](const Vertex& v) {
+    if (is_member.count(v.addr)) return;
+    members.push_back(v);
+    is_member[v.addr] = true;
+  };
+  for (const Vertex& v : live) {
+    if (uniform(rng) >= density) continue;
+    plan.load.push_back(Request{UF_DEFECT, v, v, 0, 0});
+    add(v);
+  }
+  if (members.empty()) {
+    Vertex v = live[rng() % live.size()];
+    plan.load.push_back(Request{UF_DEFECT, v, v, 0, 0});
+    add(v);
+  }
+
+  auto near = [&](const Vertex& a) {
+    size_t n = index[a.addr];
+    int pick = static_cast<int>(rng() % 4);
+    if (pick == 0 && n + slice < live.size()) return live[n + slice];
+    if (pick == 1 && n >= slice) return live[n - slice];
+    if (pick == 2 && n + 1 < live.size()) return live[n + 1];
+    return live[rng() % live.size()];
+  };
+
+  for (int pass = 1; pass <= passes; pass++) {
+    std::vector<Vertex> joined_now;
+    int finds = 1 + static_cast<int>(rng() % 16);
+    int links = static_cast<int>(rng() % 10);
+
+    // finds and links of the step in random order
+    while (finds + links > 0) {
+      if (static_cast<int>(rng() % static_cast<uint64_t>(finds + links)) >= links) {
+        finds--;
+        int roll = static_cast<int>(rng() % 10);
+        Vertex v = live[rng() % live.size()];
+        if (roll < 7) v = members[rng() % members.size()];
+        else if (roll < 8 && !joined_now.empty()) v = joined_now[rng() % joined_now.size()];
+        plan.steps.push_back(Request{UF_FIND, v, v, 0, pass});
+        continue;
+      }
+      links--;
+      Vertex a = members[rng() % members.size()];
+      if (rng() % 100 < 15) {
+        plan.steps.push_back(Request{UF_BOUNDARY, a, a, static_cast<int>(rng() % 6), pass});
+        continue;
+      }
+      Vertex b = rng() % 3 == 0 ? members[rng() % members.size()] : near(a);
+      if (b.addr == a.addr) continue;
+      plan.steps.push_back(Request{UF_UNION, a, b, 0, pass});
+      if (!is_member.count(b.addr)) joined_now.push_back(b);
+      add(b);
+    }
+  }
+
+  // the state after the last step
+  for (size_t n = 0; n < members.size() / 4 + 1; n++) {
+    const Vertex& v = members[rng() % members.size()];
+    plan.steps.push_back(Request{UF_FIND, v, v, 0, passes + 1});
+  }
+  if (peel_beside) {
+    for (size_t n = 0; n < plan.steps.size() / 5 + 1; n++) {
+      const Vertex& v = rng() % 4 ? members[rng() % members.size()] : live[rng() % live.size()];
+      plan.peel.push_back(Request{UF_FIND, v, v, 0});
+    }
+  }
+  return plan;
+}
+
+// Small clusters of one or two defects, some with a joined vertex and some
+// with the boundary flag, built in pass 1
+struct Clusters {
+  std::vector<std::vector<Vertex>> list;
+  std::vector<Request>             defects;
+  std::vector<Request>             links;
+};
+
+Clusters make_clusters(std::mt19937_64& rng, std::vector<Vertex>& live, size_t count) {
+  Clusters clusters;
+  for (size_t n = 0; n < count; n++) {
+    std::vector<Vertex> cluster = {live.back()};
+    live.pop_back();
+    clusters.defects.push_back(Request{UF_DEFECT, cluster[0], cluster[0], 0, 0});
+    if (rng() & 1) {
+      cluster.push_back(live.back());
+      live.pop_back();
+      clusters.defects.push_back(Request{UF_DEFECT, cluster.back(), cluster.back(), 0, 0});
+      clusters.links.push_back(Request{UF_UNION, cluster[0], cluster.back(), 0, 1});
+    }
+    if (rng() % 10 < 3) {
+      cluster.push_back(live.back());
+      live.pop_back();
+      clusters.links.push_back(Request{UF_UNION, cluster[0], cluster.back(), 0, 1});
+    }
+    if (rng() % 10 < 2)
+      clusters.links.push_back(Request{UF_BOUNDARY, cluster[0], cluster[0], static_cast<int>(rng() % 6), 1});
+    clusters.list.push_back(cluster);
+  }
+  return clusters;
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -1445,6 +1643,13 @@ int main(int argc, char** argv) {
     int assertions = context->errorCount() - assertions_before;
     assertions_before = context->errorCount();
     if (assertions) std::printf("  %s: %d assertion failures\n", name.c_str(), assertions);
+    if (!bench.wrong_fields.empty()) {
+      std::string text;
+      for (const auto& entry : bench.wrong_fields) text += " " + entry.first + " " + std::to_string(entry.second);
+      std::printf("  %s: wrong response fields (count)%s\n", name.c_str(), text.c_str());
+      bench.wrong_fields.clear();
+    }
+    bench.shown = 0;
     pass = pass && assertions == 0;
     const Bench::Figures& seen = bench.figures;
     std::printf("  %s: largest latency %llu cycles, bound %llu at %d links, up to %zu requests in flight",
@@ -1785,21 +1990,55 @@ int main(int argc, char** argv) {
   // walk, plus one cycle for every read lost to the older walk on a shared
   // bank. Its commit group follows that of the first find, which was
   // accepted a cycle earlier, so the group costs nothing.
-  scenario("uf_walk_at_acceptance", 8, [&](int) {
+  //
+  // Decodes 8 to 15 repeat it on trees tagged by step 2, which adds a defect
+  // to the root of the first tree and links the second tree under it in
+  // every other decode. Finds of pass 2 stop at the roots the step started
+  // from and finds of pass 3 read past them, in the same bound. These
+  // decodes draw from a generator of their own, so the tests after this
+  // one see the same random requests as before.
+  std::mt19937_64 tagged_rng(0x7a66);
+  scenario("uf_walk_at_acceptance", 16, [&](int decode) {
+    bool tagged = decode >= 8;
+    if (tagged) std::swap(bench.rng, tagged_rng);
     bench.start_decode(table);
     Forest forest = plant(bench.rng, 2, 8);
-    if (!grow(bench, table, forest)) return false;
+    const Vertex& extra = forest.spare[2 * PORTS];
+    const Vertex& outside = forest.spare[2 * PORTS + 1];
+    if (tagged) forest.defects.push_back(Request{UF_DEFECT, extra, extra, 0, 0});
+    bool built = grow(bench, table, forest);
     std::vector<Vertex> first  = deepest_first(bench.rng, table, forest.trees[0]);
     std::vector<Vertex> second = deepest_first(bench.rng, table, forest.trees[1]);
+    int pass = 2;
+    if (tagged && built) {
+      int root_first  = table.root_of(first[0].addr);
+      int root_second = table.root_of(second[0].addr);
+      Vertex top_first = first.back(), top_second = second.back();
+      for (const Vertex& v : forest.members) {
+        if (v.addr == root_first) top_first = v;
+        if (v.addr == root_second) top_second = v;
+      }
+      std::vector<Request> step = {Request{UF_UNION, top_first, extra, 0, 2}};
+      if (decode % 2) step.push_back(Request{UF_UNION, top_second, top_first, 0, 2});
+      else step.push_back(Request{UF_UNION, top_second, outside, 0, 2});
+      built = bench.send(step, table);
+      pass = 2 + (decode / 2) % 2;
+    }
+    if (tagged) std::swap(bench.rng, tagged_rng);
+    if (!built) return false;
 
     Bench::Ports ports;
     for (int p = 0; p < PORTS; p++) {
       const Vertex& early = p == 0 ? first[0] : forest.spare[p];
       const Vertex& late  = p == 1 ? second[0] : forest.spare[PORTS + p];
-      ports[p] = {Request{UF_FIND, early, early, 0}, Request{UF_FIND, late, late, 0}};
+      ports[p] = {Request{UF_FIND, early, early, 0, pass}, Request{UF_FIND, late, late, 0, pass}};
     }
     bench.figures = Bench::Figures();
-    if (!bench.burst(ports, table, 0.0)) return false;
+
+    if (tagged) std::swap(bench.rng, tagged_rng);
+    bool sent = bench.burst(ports, table, 0.0);
+    if (tagged) std::swap(bench.rng, tagged_rng);
+    if (!sent) return false;
 
     uint64_t links = static_cast<uint64_t>(bench.figures.deepest);
     uint64_t bound = 7 + 4 * links + (links + 1);
@@ -1995,6 +2234,217 @@ int main(int argc, char** argv) {
       return true;
     });
   }
+
+  // ---------------------------------------------------------------------------
+  // Pass tags
+  // ---------------------------------------------------------------------------
+  // Union behind a find
+  //
+  // A union of pass s merges two small clusters A and B, and a second request
+  // of pass s on the merged root (a union with a third cluster or a boundary
+  // request) follows it in the next cycle. A find of a root or member of A or
+  // B is accepted 0 to 9 cycles after the first union, so the union commits
+  // before, beside or after the acceptance of the find. A find of pass s must
+  // report the activity its cluster had before the union, and a find of pass
+  // s+1 the activity after both requests. The union response is taken as its
+  // commit plus one cycle, and every offset of 1 to 3 cycles from the find
+  // acceptance to that commit must occur for both passes.
+  {
+    std::map<int, std::array<int, 2>> offsets;
+    scenario("uf_union_behind_find", 6, [&](int decode) {
+      bench.start_decode(table);
+      std::vector<Vertex> live = live_vertices(static_cast<int>(bench.rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+      const int cases = 48;
+      Clusters clusters = make_clusters(bench.rng, live, 3 * cases);
+      if (!bench.send(clusters.defects, table) || !bench.send(clusters.links, table)) return false;
+
+      for (int n = 0; n < cases; n++) {
+        int step = 2 + n;
+        bool next = (n / 10) % 2 == 1;
+        uint64_t gap = next ? 2 + n % 8 : n % 10;
+        const std::vector<Vertex>& a = clusters.list[3 * n];
+        const std::vector<Vertex>& b = clusters.list[3 * n + 1];
+        const std::vector<Vertex>& c = clusters.list[3 * n + 2];
+        std::vector<Vertex> both = joined(a, b);
+
+        std::vector<int> ports = {0, 1, 2, 3};
+        std::shuffle(ports.begin(), ports.end(), bench.rng);
+        std::vector<int> others = {ports[2], ports[3], LANES};
+        int find_port = others[bench.rng() % 3];
+
+        Vertex x = both[bench.rng() % both.size()];
+        if (bench.rng() & 1) {
+          int root = table.root_of(x.addr);
+          for (const Vertex& v : both)
+            if (v.addr == root) x = v;
+        }
+        Request second = Request{UF_BOUNDARY, both[0], both[0], static_cast<int>(bench.rng() % 6), step};
+        if (bench.rng() % 10 < 6) second = Request{UF_UNION, both[bench.rng() % both.size()], c[0], 0, step};
+        std::vector<Bench::Slot> slots = {
+            Bench::Slot{0, ports[0], Request{UF_UNION, a[bench.rng() % a.size()], b[bench.rng() % b.size()], 0, step}},
+            Bench::Slot{1, ports[1], second},
+            Bench::Slot{gap, find_port, Request{UF_FIND, x, x, 0, next ? step + 1 : step}}};
+        std::vector<uint64_t> latency;
+        if (!bench.timed(slots, table, latency, 4)) return false;
+        int offset = static_cast<int>(latency[0]) - 1 - static_cast<int>(gap);
+        if (find_port < LANES) offsets[offset][next ? 1 : 0]++;
+      }
+      if (decode < 5) return true;
+
+      std::string text;
+      bool covered = true;
+      for (int offset = 1; offset <= 3; offset++) {
+        covered = covered && offsets[offset][0] > 0 && offsets[offset][1] > 0;
+        text += " " + std::to_string(offset) + " (" + std::to_string(offsets[offset][0]) + ", " +
+                std::to_string(offsets[offset][1]) + ")";
+      }
+      std::printf("  uf_union_behind_find: lane finds by cycles from acceptance to union commit (pass s, s+1)%s\n",
+                  text.c_str());
+      return covered;
+    });
+  }
+
+  // Find after a link
+  //
+  // A union of pass s names a deep member of tree Q, so its walk is long, and
+  // the root r of a small or large tree A. One to three cycles later a find
+  // of pass s on r or on a member one link below it is accepted, and its walk
+  // ends at r while the union still walks. Finds of pass s on the root of Q
+  // and on another member of A come in the same cycle, and finds of pass s+1
+  // on r and on the root of Q in the next. The union links r under the root
+  // of Q when Q is larger and the root of Q under r otherwise. A is active in
+  // half the cases and inactive in the other half, by an even count of
+  // defects or by its boundary flag, and Q is either at random.
+  {
+    std::map<int, int> kinds;
+    int early = 0, total = 0;
+    scenario("uf_find_after_link", 4, [&](int decode) {
+      bench.start_decode(table);
+      std::vector<Vertex> live = live_vertices(static_cast<int>(bench.rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+      const int cases = 40;
+
+      // trees of every case, A first
+      struct Case {
+        std::vector<Vertex> small, large;
+        int                 under   = 0;
+        bool                active  = false;
+      };
+      std::vector<Case> list;
+      std::vector<Request> defects, links;
+      auto take = [&](size_t count) {
+        std::vector<Vertex> tree(live.end() - static_cast<long>(count), live.end());
+        live.resize(live.size() - count);
+        return tree;
+      };
+      auto build = [&](std::vector<Vertex>& tree, int height, bool active) {
+        for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0, 0});
+        std::vector<Request> unions = binomial_unions({tree}, height);
+        links.insert(links.end(), unions.begin(), unions.end());
+        Vertex top = tree[0];
+        for (const Request& req : unions) top = req.a.addr < req.b.addr ? req.a : req.b;
+        bool odd = active || (bench.rng() & 1);
+        if (odd != (tree.size() % 2 == 1)) {
+          Vertex extra = take(1)[0];
+          defects.push_back(Request{UF_DEFECT, extra, extra, 0, 0});
+          links.push_back(Request{UF_UNION, top, extra, 0, 1});
+          tree.push_back(extra);
+        }
+        if (!active && odd) links.push_back(Request{UF_BOUNDARY, top, top, static_cast<int>(bench.rng() % 6), 1});
+      };
+      for (int n = 0; n < cases; n++) {
+        Case item;
+        item.under  = n % 2;
+        item.active = (n / 2) % 2 == 1;
+        int height_a = item.under == 0 ? static_cast<int>(bench.rng() % 3) : 6;
+        int height_q = item.under == 0 ? 5 + static_cast<int>(bench.rng() % 2) : 3 + static_cast<int>(bench.rng() % 2);
+        item.small = take(size_t{1} << height_a);
+        item.large = take(size_t{1} << height_q);
+        build(item.small, height_a, item.active);
+        build(item.large, height_q, bench.rng() & 1);
+        list.push_back(item);
+      }
+      if (!bench.send(defects, table) || !bench.send(links, table)) return false;
+
+      for (int n = 0; n < cases; n++) {
+        const Case& item = list[n];
+        int step = 2 + n;
+        auto root_of = [&](const std::vector<Vertex>& tree) {
+          int root = table.root_of(tree[0].addr);
+          for (const Vertex& v : tree)
+            if (v.addr == root) return v;
+          return tree[0];
+        };
+        Vertex r = root_of(item.small), top = root_of(item.large);
+        std::vector<Vertex> deep = deepest_first(bench.rng, table, item.large);
+        std::vector<Vertex> near;
+        for (const Vertex& v : item.small)
+          if (table.depth(v.addr) <= 1) near.push_back(v);
+        Vertex x = bench.rng() & 1 ? r : near[bench.rng() % near.size()];
+        Vertex y = item.small[bench.rng() % item.small.size()];
+
+        Request link = Request{UF_UNION, deep[0], near[bench.rng() % near.size()], 0, step};
+        if (bench.rng() & 1) std::swap(link.a, link.b);
+        uint64_t gap = 1 + bench.rng() % 3;
+        std::vector<int> lanes = {0, 1, 2, 3};
+        std::shuffle(lanes.begin(), lanes.end(), bench.rng);
+        std::vector<Bench::Slot> slots = {
+            Bench::Slot{0, lanes[0], link},
+            Bench::Slot{gap, lanes[1], Request{UF_FIND, x, x, 0, step}},
+            Bench::Slot{gap, lanes[2], Request{UF_FIND, top, top, 0, step}},
+            Bench::Slot{gap, lanes[3], Request{UF_FIND, y, y, 0, step}},
+            Bench::Slot{gap + 1, lanes[1], Request{UF_FIND, x, x, 0, step + 1}},
+            Bench::Slot{gap + 1, lanes[2], Request{UF_FIND, top, top, 0, step + 1}}};
+        uint64_t walk_end = gap + 5 + 4 * static_cast<uint64_t>(table.depth(x.addr));
+        std::vector<uint64_t> latency;
+        if (!bench.timed(slots, table, latency, 4)) return false;
+        kinds[2 * item.under + (item.active ? 1 : 0)]++;
+        early += latency[0] - 1 > walk_end ? 1 : 0;
+        total++;
+      }
+      if (decode < 3) return true;
+
+      std::printf("  uf_find_after_link: %d cases, %d with the find walk ended before the union commit, "
+                  "r under Q active %d inactive %d, Q under r active %d inactive %d\n",
+                  total, early, kinds[1], kinds[0], kinds[3], kinds[2]);
+      return early == total && kinds.size() == 4;
+    });
+  }
+
+  // Random pass-ordered decodes, through the lane list in order with peel
+  // finds beside it. A run fails unless some growth find reported an
+  // activity other than that of its root and some ended at a tagged child.
+  auto passes_run = [&](const std::string& name, int decodes, const std::vector<int>& distances, double idle,
+                        int most) {
+    if (!wanted(name)) return;
+    int errors_before = bench.errors;
+    table.start_differs = 0;
+    table.tagged_child  = 0;
+    uint64_t requests = 0, busy = 0;
+    bool alive = true;
+    for (int n = 0; n < decodes && alive; n++) {
+      int distance = distances[bench.rng() % distances.size()];
+      int layers = 1 + static_cast<int>(bench.rng() % (2 * distance));
+      double density = 0.04 + 0.1 * static_cast<double>(bench.rng() % 3);
+      int passes = n == 0 ? most : 1 + static_cast<int>(bench.rng() % static_cast<uint64_t>(most));
+      PassPlan plan = make_pass_plan(bench.rng, distance, layers, density, passes, true);
+      bench.start_decode(table);
+      alive = bench.send(plan.load, table);
+      uint64_t start = bench.cycle;
+      alive = alive && bench.stream(plan.steps, plan.peel, table, idle);
+      busy += bench.cycle - start;
+      requests += plan.steps.size() + plan.peel.size();
+    }
+    std::printf("  %s: %llu step requests in %llu cycles, %llu growth finds off their root activity, "
+                "%llu at a tagged child\n",
+                name.c_str(), static_cast<unsigned long long>(requests), static_cast<unsigned long long>(busy),
+                static_cast<unsigned long long>(table.start_differs),
+                static_cast<unsigned long long>(table.tagged_child));
+    finish(name, alive && bench.errors == errors_before && table.start_differs > 0 && table.tagged_child > 0);
+  };
+  passes_run("uf_serial_passes", 150, {3, 5, 9}, 0.25, 24);
+  passes_run("uf_passes_full_rate", 30, {17}, 0.0, 64);
 
   int passed = 0, failed = 0;
   for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
