@@ -430,8 +430,8 @@ The root table tests are listed below.
        tree ``A`` or a member one link below it. Finds of pass ``s`` on ``r``
        or such a member, on the root of ``Q`` and on another member of
        ``A`` follow 1 to 3 cycles later, and their walks end while the union
-       still walks. Finds of pass ``s+1`` on the same vertices follow in the
-       next cycle. Half of the cases link ``r`` under the root of ``Q`` (``A``
+       still walks. Finds of pass ``s+1`` on ``r`` and on the root of ``Q``
+       follow once those have answered. Half of the cases link ``r`` under the root of ``Q`` (``A``
        of 1 to 5 vertices) and half link the root of ``Q`` under ``r``
        (``A`` of 64 or 65). ``A`` is active in half of each, and inactive by
        an even defect count or its boundary flag otherwise. The test fails
@@ -440,9 +440,11 @@ The root table tests are listed below.
    * - ``uf_serial_passes``
      - 150 random decodes at d = 3, 5 and 9 in pass order, one lane in four
        idle on average, with up to 24 passes. Each step mixes 1 to 16 finds
-       of its pass with up to 9 unions and boundary requests, and finds of
-       pass ``P+1`` follow the last step ``P``. Finds also name vertices that
-       joined in their own step. Peel finds run beside the lanes.
+       of its pass with up to 9 unions and boundary requests. A pass starts
+       once every find of the pass before has answered, while the unions of
+       that step may still be in flight, and finds of pass ``P+1`` follow the
+       last step ``P``. Finds also name vertices that joined in their own
+       step. Peel finds run beside the lanes.
    * - ``uf_passes_full_rate``
      - The same in 30 decodes at d = 17 with every lane offering in every
        cycle, 64 passes in the first decode and 1 to 64 in the others.
@@ -464,8 +466,9 @@ none. A vertex that was no member at that start reports inactive. The root
 fields of the find are checked only while the root of its cluster at that
 start is still a root, because the find otherwise ends at a child tagged
 with its pass. The prediction is exact when the finds of pass ``s`` mix only
-with the unions and boundary requests of step ``s`` and the finds of pass
-``s+1`` are accepted after the last of them, as the engine sends them. A
+with the unions and boundary requests of step ``s``, and the finds of pass
+``s+1`` are accepted after the last of those requests and after every find
+of pass ``s`` has answered, as the engine sends them. A
 request without a pass of its own carries 0 for a defect, 1 for a union or
 boundary request and 2 for a find, so ``grow_active`` then equals the
 activity of the root. Peel finds ignore passes, and the peel port has no

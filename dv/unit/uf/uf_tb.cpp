@@ -317,12 +317,16 @@ class RootTable {
 // -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
+// A request with fence set is offered by the list driver only once every
+// find before it has answered, as pass s+1 starts only after the last token
+// of pass s. Unions and boundary requests before it may still be in flight.
 struct Request {
   Op     op = UF_FIND;
   Vertex a;
   Vertex b;
-  int    edge = 0;
-  int    pass = -1;
+  int    edge  = 0;
+  int    pass  = -1;
+  bool   fence = false;
 };
 
 // Without a pass of its own, a request takes one that keeps every find ahead
@@ -868,6 +872,14 @@ class Bench {
         if (offer) return true;
       return peel_offer;
     };
+    auto fence_open = [&]() {
+      for (bool offer : lane_offer)
+        if (offer) return false;
+      for (const auto& queue : lane_wait)
+        for (const Response& rsp : queue)
+          if (rsp.op == UF_FIND) return false;
+      return true;
+    };
 
     while (lane_next < lane.size() || peel_next < peel.size() || offering() || waiting()) {
       // A decode cut short by reset leaves its requests and responses behind
@@ -884,6 +896,7 @@ class Bench {
       for (int l = 0; l < LANES; l++)
         if (lane_offer[l]) held = l;
       for (int l = held + 1; l < LANES; l++) {
+        if (lane_next < lane.size() && lane[lane_next].fence && !fence_open()) break;
         if (lane_next < lane.size() && uniform(rng) >= idle) {
           lane_offer[l] = true;
           lane_req[l]   = lane[lane_next++];
@@ -1480,9 +1493,10 @@ Bench::Ports mixed_kinds(std::mt19937_64& rng, RootTable& table, const Forest& f
 // Pass-ordered traffic
 // -----------------------------------------------------------------------------
 // Requests follow the planned engine schedule. The finds of pass s mix with
-// the unions and boundary requests of step s, and every request of step s
-// comes ahead of the finds of pass s+1. Finds also name vertices that joined
-// in their own step and vertices that are no members.
+// the unions and boundary requests of step s. Pass s+1 starts behind a fence
+// once every find of pass s has answered, while the unions of step s may
+// still commit. Finds also name vertices that joined in their own step and
+// vertices that are no members.
 struct PassPlan {
   std::vector<Request> load;
   std::vector<Request> steps;
@@ -1527,6 +1541,7 @@ PassPlan make_pass_plan(std::mt19937_64& rng, int distance, int layers, double d
 
   for (int pass = 1; pass <= passes; pass++) {
     std::vector<Vertex> joined_now;
+    size_t first = plan.steps.size();
     int finds = 1 + static_cast<int>(rng() % 16);
     int links = static_cast<int>(rng() % 10);
 
@@ -1553,13 +1568,16 @@ PassPlan make_pass_plan(std::mt19937_64& rng, int distance, int layers, double d
       if (!is_member.count(b.addr)) joined_now.push_back(b);
       add(b);
     }
+    if (first < plan.steps.size()) plan.steps[first].fence = true;
   }
 
   // the state after the last step
+  size_t last = plan.steps.size();
   for (size_t n = 0; n < members.size() / 4 + 1; n++) {
     const Vertex& v = members[rng() % members.size()];
     plan.steps.push_back(Request{UF_FIND, v, v, 0, passes + 1});
   }
+  plan.steps[last].fence = true;
   if (peel_beside) {
     for (size_t n = 0; n < plan.steps.size() / 5 + 1; n++) {
       const Vertex& v = rng() % 4 ? members[rng() % members.size()] : live[rng() % live.size()];
@@ -2312,10 +2330,11 @@ int main(int argc, char** argv) {
   // of pass s on r or on a member one link below it is accepted, and its walk
   // ends at r while the union still walks. Finds of pass s on the root of Q
   // and on another member of A come in the same cycle, and finds of pass s+1
-  // on r and on the root of Q in the next. The union links r under the root
-  // of Q when Q is larger and the root of Q under r otherwise. A is active in
-  // half the cases and inactive in the other half, by an even count of
-  // defects or by its boundary flag, and Q is either at random.
+  // on r and on the root of Q follow once they have answered. The union links
+  // r under the root of Q when Q is larger and the root of Q under r
+  // otherwise. A is active in half the cases and inactive in the other half,
+  // by an even count of defects or by its boundary flag, and Q is either at
+  // random.
   {
     std::map<int, int> kinds;
     int early = 0, total = 0;
@@ -2393,12 +2412,14 @@ int main(int argc, char** argv) {
             Bench::Slot{0, lanes[0], link},
             Bench::Slot{gap, lanes[1], Request{UF_FIND, x, x, 0, step}},
             Bench::Slot{gap, lanes[2], Request{UF_FIND, top, top, 0, step}},
-            Bench::Slot{gap, lanes[3], Request{UF_FIND, y, y, 0, step}},
-            Bench::Slot{gap + 1, lanes[1], Request{UF_FIND, x, x, 0, step + 1}},
-            Bench::Slot{gap + 1, lanes[2], Request{UF_FIND, top, top, 0, step + 1}}};
+            Bench::Slot{gap, lanes[3], Request{UF_FIND, y, y, 0, step}}};
         uint64_t walk_end = gap + 5 + 4 * static_cast<uint64_t>(table.depth(x.addr));
-        std::vector<uint64_t> latency;
+        std::vector<uint64_t> latency, after;
         if (!bench.timed(slots, table, latency, 4)) return false;
+
+        std::vector<Bench::Slot> next = {Bench::Slot{0, lanes[1], Request{UF_FIND, x, x, 0, step + 1}},
+                                         Bench::Slot{0, lanes[2], Request{UF_FIND, top, top, 0, step + 1}}};
+        if (!bench.timed(next, table, after, 4)) return false;
         kinds[2 * item.under + (item.active ? 1 : 0)]++;
         early += latency[0] - 1 > walk_end ? 1 : 0;
         total++;
