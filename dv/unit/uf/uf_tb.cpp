@@ -117,9 +117,9 @@ struct Response {
 
 class RootTable {
  public:
-  // Growth finds whose activity at the start of their step differs from the
-  // activity of the root they would reach today, and those that end at a
-  // child tagged with their pass
+  // Growth finds whose activity at the start of their step differs from that
+  // of their current root, and those that end at a child tagged with their
+  // pass
   uint64_t start_differs = 0;
   uint64_t tagged_child  = 0;
 
