@@ -431,10 +431,11 @@ The root table tests are listed below.
        or such a member, on the root of ``Q`` and on another member of
        ``A`` follow 1 to 3 cycles later, and their walks end while the union
        still walks. Finds of pass ``s+1`` on ``r`` and on the root of ``Q``
-       follow once those have answered. Half of the cases link ``r`` under the root of ``Q`` (``A``
-       of 1 to 5 vertices) and half link the root of ``Q`` under ``r``
-       (``A`` of 64 or 65). ``A`` is active in half of each, and inactive by
-       an even defect count or its boundary flag otherwise. The test fails
+       follow once those have answered. Half of the cases link ``r`` under
+       the root of ``Q`` (``A`` of 1 to 5 vertices) and half link the root
+       of ``Q`` under ``r`` (``A`` of 64 or 65). ``A`` is active in half of
+       each, and inactive by an even defect count or its boundary flag
+       otherwise. The test fails
        unless every find walk was estimated to end before the union
        committed, from the idle-table timing.
    * - ``uf_serial_passes``
@@ -468,10 +469,9 @@ start is still a root, because the find otherwise ends at a child tagged
 with its pass. The prediction is exact when the finds of pass ``s`` mix only
 with the unions and boundary requests of step ``s``, and the finds of pass
 ``s+1`` are accepted after the last of those requests and after every find
-of pass ``s`` has answered, as the engine sends them. A
-request without a pass of its own carries 0 for a defect, 1 for a union or
-boundary request and 2 for a find, so ``grow_active`` then equals the
-activity of the root. Peel finds ignore passes, and the peel port has no
+of pass ``s`` has answered, as the engine sends them. A request without a
+pass of its own carries 0 for a defect, 1 for a union or boundary request
+and 2 for a find, so ``grow_active`` then equals the activity of the root. Peel finds ignore passes, and the peel port has no
 ``grow_active``. The tests ``uf_serial_passes`` and ``uf_passes_full_rate``
 fail unless some find reported an activity other than that of its root and
 some find ended at a tagged child.
