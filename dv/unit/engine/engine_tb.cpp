@@ -32,6 +32,10 @@ constexpr int      STEP_LIMIT    = 256;
 
 bool fail_fast = false;
 
+// Under +show_decodes every decode is printed before it runs, so that a run
+// stopped by an assertion names the decode that stopped it
+bool show_decodes = false;
+
 const Sizes SIZES(MAX_DISTANCE);
 
 // -----------------------------------------------------------------------------
@@ -231,6 +235,7 @@ class Bench {
         }
         released = final_layers;
       }
+
       if (dut_->carry_valid && dut_->carry_ready) {
         int pos = dut_->carry_pos;
         if (done_seen) problem("carry after done");
@@ -500,6 +505,13 @@ bool check(Bench& bench, const Decode& decode, Tally& tally, Observed* kept = nu
                        std::to_string(expect.steps));
   if (fail_fast && !problems.empty()) stop_early("model or stimulus error", describe(decode), problems);
 
+  if (show_decodes) {
+    std::string list;
+    for (const Vertex& v : decode.defects)
+      list += " (" + std::to_string(v.layer) + "," + std::to_string(v.row) + "," + std::to_string(v.k) + ")";
+    std::printf("  decode %s, %s, G %d of the model:%s\n", decode.name.c_str(), describe(decode).c_str(),
+                expect.steps, decode.defects.size() <= 40 ? list.c_str() : " (more than 40 defects)");
+  }
   Observed seen = bench.run(decode, problems.empty() ? &expect : nullptr);
   problems.insert(problems.end(), seen.problems.begin(), seen.problems.end());
   if (!seen.finished && !bench.reset()) problems.push_back("init_done never rose after the reset that follows a hang");
@@ -1781,6 +1793,7 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   // Mutant runs stop at the first problem instead of finishing every case
   fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
+  show_decodes = std::string(context->commandArgsPlusMatch("show_decodes")) == "+show_decodes";
 
   auto plusarg = [&](const std::string& name) {
     std::string match = context->commandArgsPlusMatch((name + "=").c_str());
