@@ -1001,10 +1001,11 @@ head of ``cq_frame``. The cover points are listed below.
      - A record beat waits for TREADY for more than 100 cycles.
 
 The engine tests of the planned growth and release schedule aim at events
-inside the engine that the records cannot show. The cover points that
-confirm these events are listed below. They belong to the RTL of that
-schedule and are not yet part of ``cq_cover_points``, so until they are
-added these tests check the records, ``G`` and the release only.
+inside the engine that the records cannot show. ``cover_grow_collapsed_step``
+confirms that ``engine_collapse_classes`` and ``engine_pass_count_d17``
+apply passes of several steps. The cover points listed below would confirm
+the other events. They are not yet part of ``cq_cover_points``, so these
+tests check the records, ``G`` and the release only.
 
 .. list-table:: Cover points of the planned schedule
    :header-rows: 1
@@ -1028,9 +1029,6 @@ added these tests check the records, ``G`` and the release only.
    * - ``cover_uf_union_repeated``
      - A union of the recovery scan finds both operands in one cluster.
      - ``engine_overflow_overlap``
-   * - ``cover_grow_collapsed_pass``
-     - A pass applies ``k > 1`` steps.
-     - ``engine_collapse_classes``, ``engine_pass_count_d17``
    * - ``cover_grow_collapse_both_ends``
      - The second token of a pass with ``k > 1`` fills an edge grown from
        both ends.
