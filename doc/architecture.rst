@@ -1912,6 +1912,69 @@ collapse are listed below.
    * - ``cover_grow_collapsed_step``
      - Cover point, hit when ``edge_if.steps`` rises by more than one.
 
+The profile of section 6.1 was measured again by ``make profile`` on the
+revision with the pass tags, the collapsed steps and the release during
+peeling, with the same windows. The figures are listed below against those
+of section 6.1. Passes equal ``G`` in the mean and at the 99.9th percentile
+of every condition, because almost every step that fills an edge reports an
+active root, so the collapse saves only about 2 cycles in the mean with
+random classes. The pass tags and the release leave the decode cycles as
+they were, because growth still runs its phases one after another.
+
+.. list-table:: Cycles per decode at d = 17, w = 17 after the change (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % mean
+     - 0.1 % p99.9
+     - 0.3 % mean
+     - 0.3 % p99.9
+     - random mean
+     - random p99.9
+   * - decode
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,807.6
+     - 4,214
+   * - decode, section 6.1
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,809.5
+     - 4,211
+   * - growth
+     - 178.8
+     - 355
+     - 440.5
+     - 777
+     - 1,429.2
+     - 3,681
+   * - peeling, to peel done
+     - 100.4
+     - 193
+     - 238.9
+     - 412
+     - 378.4
+     - 730
+   * - growth steps ``G``
+     - 1.7
+     - 4
+     - 2.0
+     - 4
+     - 6.3
+     - 14
+   * - passes
+     - 1.7
+     - 4
+     - 2.0
+     - 4
+     - 6.3
+     - 14
+
 6.2.3 Root table
 ^^^^^^^^^^^^^^^^
 
