@@ -2025,10 +2025,9 @@ registered, so it is one cycle old.
 lowest layer lies below the commit layers. ``cq_grow_reach`` keeps it as a
 running maximum over the root states of the union and boundary responses of
 the lanes, clears it when a decode begins, together with ``G``, and drives it
-on ``cq_edge_if`` (``reach``). A port answers in acceptance order, so a
-one-bit FIFO per lane of 8 entries, the depth of the request FIFO of the lane,
-marks which open requests are unions or boundary requests. Find responses are
-left out, because a find that ends at a child tagged with its pass carries no
+on ``cq_edge_if`` (``reach``). Each lane marks the responses to its union
+and boundary requests from its own request FIFO (``link_done``), the same
+mark that the collapse of section 6.2.2 reads. Find responses are left out, because a find that ends at a child tagged with its pass carries no
 root state. Every root state that a find could report was first returned by
 the union or defect request that made it, so no bound is lost. ``R'`` never
 exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section 4.6.
@@ -2085,9 +2084,6 @@ The checks of the release are listed below.
    * - ``reach_bounded``
      - ``cq_grow_reach_check``
      - ``R' <= floor(G/2)`` in every cycle
-   * - ``order_room``
-     - ``cq_grow_reach_check``
-     - no lane request is accepted while its order FIFO is full
    * - ``cover_release_before_last_tree``
      - ``cq_cover_points``
      - a record of the decode in flight is released to ``cq_egress`` while a

@@ -5,23 +5,16 @@
 module cq_grow_reach_check
   import cq_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [GROW_LANES-1:0] lane_valid,
-    input logic [GROW_LANES-1:0] lane_ready,
-    input logic [GROW_LANES-1:0] order_full,
-    input logic [    STEP_W-1:0] step,
-    input logic [   LAYER_W-1:0] reach
+    input logic               clk,
+    input logic               rst_n,
+    input logic [ STEP_W-1:0] step,
+    input logic [LAYER_W-1:0] reach
 );
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
-
-  order_room :
-  assert property ((lane_valid & lane_ready & order_full) == '0)
-  else $error("root table request accepted with the reach order FIFO full");
 
   reach_bounded :
   assert property (STEP_W'(reach) <= (step >> 1))
@@ -30,11 +23,8 @@ module cq_grow_reach_check
 endmodule
 
 bind cq_grow cq_grow_reach_check u_reach_check (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .lane_valid(uf_if.lane_valid),
-    .lane_ready(uf_if.lane_ready),
-    .order_full(reach_order_full),
-    .step      (step),
-    .reach     (edge_if.reach)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .step (step),
+    .reach(edge_if.reach)
 );

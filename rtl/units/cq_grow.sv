@@ -102,6 +102,7 @@ module cq_grow
   logic                                     requests_done;
   logic                                     links_idle;
   vertex_count_t                            take_limit;
+  logic          [     GROW_LANES-1:0]      link_done;
   logic                                     pass_begin;
   cq_pass_steps_t                           next_steps;
 
@@ -182,7 +183,8 @@ module cq_grow
       .lane_delta      (lane_delta),
       .pipeline_empty  (pipeline_empty),
       .requests_done   (requests_done),
-      .links_idle      (links_idle)
+      .links_idle      (links_idle),
+      .link_done       (link_done)
   );
 
   assign edge_if.steps = step;
@@ -191,23 +193,14 @@ module cq_grow
   // Defect reach
   // ===========================================================================
 
-  // Watched by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [GROW_LANES-1:0] reach_order_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   cq_grow_reach u_reach (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .decode_start  (decode_begin),
-      .commit_layers (geometry_q.commit_layers),
-      .lane_valid    (uf_if.lane_valid),
-      .lane_ready    (uf_if.lane_ready),
-      .lane_req      (uf_if.lane_req),
-      .lane_rsp_valid(uf_if.lane_rsp_valid),
-      .lane_rsp      (uf_if.lane_rsp),
-      .order_full    (reach_order_full),
-      .reach         (edge_if.reach)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .decode_start (decode_begin),
+      .commit_layers(geometry_q.commit_layers),
+      .link_done    (link_done),
+      .link_rsp     (uf_if.lane_rsp),
+      .reach        (edge_if.reach)
   );
 
   // ===========================================================================

@@ -69,7 +69,8 @@ module cq_grow_datapath
     output logic [    GROW_LANES-1:0][2:0] lane_delta,
     output logic                           pipeline_empty,
     output logic                           requests_done,
-    output logic                           links_idle
+    output logic                           links_idle,
+    output logic [    GROW_LANES-1:0]      link_done
 );
 
   // ===========================================================================
@@ -541,6 +542,7 @@ module cq_grow_datapath
       && vertex_empty;
   assign requests_done = (&lane_requests_idle) && join_empty && !linking.valid;
   assign links_idle = !linking.valid && !(|lane_request_held);
+  assign link_done = lane_link_done;
   assign vertex_out_fire = vertex_out_valid && vertex_out_ready;
   assign out_tally = tally(vertex_out_push);
 
