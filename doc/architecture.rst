@@ -2197,6 +2197,12 @@ built RTL shows. In the present design the first release comes at most about
 6.1), as ``final_layers`` reaches the commit layers before ``done`` (section
 3.8).
 
+``make latency`` on the built release change gives 737 cycles at the 99.9th
+percentile against 749 before it. Peeling takes 120 and 215 cycles at the
+median and the 99.9th percentile and the record output after it 135 and 181,
+against 120, 215, 140 and 181 before, so the release took only 5 cycles off
+the median and nothing off the tail of the record output.
+
 6.2.7 Amendments to the algorithm
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
