@@ -365,8 +365,14 @@ were measured again by ``make profile`` on this design.
 The planned growth and release schedule was reviewed against the
 specification and the architecture before any of its RTL was written. The
 faults and gaps below were shown with a failing case, and each fix is made in
-architecture section 6.2. The tests in the last column are planned and not
-yet built.
+architecture section 6.2. The root table and engine testbench cases in the
+last column are built and pass, ``uf_serial_passes`` standing for
+``uf_serial`` with pass tags. The assertions of rows 39, 40 and 42 are
+built. Those of rows 36 (pops per pass) and 43 (no bank read after its
+unlock) belong to the overlapped step and the shorter dispatch, which are
+not built, as is ``reconfig_closure_carry_d5``. ``make sustain`` and
+``make reconfig`` were not run on the pass tags, the collapsed steps and
+the release.
 
 .. list-table:: Planned growth schedule review
    :header-rows: 1
