@@ -289,17 +289,36 @@ def prove_row(row, target):
     return "PROVED" if status == 0 and passed else "UNPROVED"
 
 
+def tidy(target):
+    """Keeps the logs of a finished row and removes its copy and builds.
+
+    A copy with its builds takes 0.2 to 0.9 GB, so a run that kept all of
+    them would need tens of GB of disk.
+    """
+    if not os.path.isdir(target):
+        return
+    for name in os.listdir(target):
+        path = os.path.join(target, name)
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        elif not name.endswith((".log", ".eqy")):
+            os.remove(path)
+
+
 def run_row(row):
     target = os.path.join(ROOT, "build", "mutants", row["id"])
-    if not apply(row, target):
-        return row, "GONE"
-    if row["enabled"] == "equivalent":
-        if row["id"] not in PROOFS:
-            return row, "UNPROVED"
-        return row, prove_row(row, target)
-    status = subprocess.run(
-        [os.path.join(ROOT, "dv", "mutants", "run_one.sh"), target, row["test"]]).returncode
-    return row, {0: "SURVIVED", 1: "KILLED", 4: "TIMEOUT"}.get(status, "NOBUILD")
+    try:
+        if not apply(row, target):
+            return row, "GONE"
+        if row["enabled"] == "equivalent":
+            if row["id"] not in PROOFS:
+                return row, "UNPROVED"
+            return row, prove_row(row, target)
+        status = subprocess.run(
+            [os.path.join(ROOT, "dv", "mutants", "run_one.sh"), target, row["test"]]).returncode
+        return row, {0: "SURVIVED", 1: "KILLED", 4: "TIMEOUT"}.get(status, "NOBUILD")
+    finally:
+        tidy(target)
 
 
 def run(args):
