@@ -873,9 +873,10 @@ The cover points are ``cover property`` statements of the checker
 builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register, fusion queue
-handshake, edge tokens and popped groups of ``cq_grow``, the head of the
-commit stage of ``cq_uf``, the tree slots of ``cq_peel`` and the record
-head of ``cq_frame``. The cover points are listed below.
+handshake, edge tokens, popped groups, steps per pass and support bank
+updates of ``cq_grow``, the head of the commit stage of ``cq_uf``, the tree
+slots and stream end of ``cq_peel`` and the record head of ``cq_frame``.
+The cover points are listed below.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -905,6 +906,11 @@ head of ``cq_frame``. The cover points are listed below.
    * - ``cover_grow_collapsed_step``
      - A growth pass applies more than one step (``k > 1``), seen as a rise
        of ``edge_if.steps`` by more than one.
+   * - ``cover_grow_overflow_collapsed``
+     - The fusion store overflows in a pass with ``k > 1``.
+   * - ``cover_grow_collapse_both_ends``
+     - The second token of a pass with ``k > 1`` fills an edge grown from
+       both ends.
    * - ``cover_window_normal``
      - A normal window is streamed to growth.
    * - ``cover_window_final_closure``
@@ -969,6 +975,9 @@ head of ``cq_frame``. The cover points are listed below.
    * - ``cover_release_before_last_tree``
      - A record of the decode in flight is released to ``cq_egress`` while
        a tree of either graph is still in flight.
+   * - ``cover_peel_release_in_flight``
+     - ``final_layers`` of a graph rises while one of its trees is in flight
+       and its peel stream has not ended.
    * - ``cover_uf_two_lanes_one_bank``
      - Two lane requests whose ``a`` lies in one root table bank are
        accepted in one cycle.
@@ -994,6 +1003,10 @@ head of ``cq_frame``. The cover points are listed below.
    * - ``cover_uf_side_refreshed``
      - A side whose walk has ended follows a commit that writes its end
        vertex.
+   * - ``cover_uf_union_repeated``
+     - A union of the recovery scan finds both operands in one cluster, so
+       both of its sides end at one root. Every union that commits from the
+       start of the scan to the next pass counts as a union of the scan.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.
@@ -1001,13 +1014,40 @@ head of ``cq_frame``. The cover points are listed below.
      - A record beat waits for TREADY for more than 100 cycles.
 
 The engine tests of the planned growth and release schedule aim at events
-inside the engine that the records cannot show. ``cover_grow_collapsed_step``
-confirms that ``engine_collapse_classes`` and ``engine_pass_count_d17``
-apply passes of several steps. The cover points listed below would confirm
-the other events. They are not yet part of ``cq_cover_points``, so these
-tests check the records, ``G`` and the release only.
+inside the engine that the records cannot show. The cover points that
+confirm them are listed below with the engine tests that hit each one.
 
 .. list-table:: Cover points of the planned schedule
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Test
+   * - ``cover_grow_collapsed_step``
+     - ``engine_collapse_classes``, ``engine_pass_count_d17``
+   * - ``cover_grow_collapse_both_ends``
+     - ``engine_collapse_classes``
+   * - ``cover_grow_overflow_collapsed``
+     - ``engine_overflow_overlap``
+   * - ``cover_uf_union_repeated``
+     - ``engine_overflow_overlap``
+   * - ``cover_peel_release_in_flight``
+     - ``engine_late_pop_link``, ``engine_first_decode_d17``
+
+``engine_release_reach`` does not hit ``cover_peel_release_in_flight``. Its
+deep cluster holds the last defect of the stream and reaches three layers
+below it, so the count of final layers stays at 0 until the stream has
+ended.
+
+Two further points need a growth find and a union of one step to meet in
+the root table, which only the overlapped step of architecture section
+6.2.1 brings about. Growth still runs its pass, union phase and check one
+after another, so no engine or top-level run can hit them, and they are not
+part of ``cq_cover_points``. Until the overlapped step is built,
+``engine_fence_union_tail`` and ``engine_late_pop_link`` check the records,
+``G`` and the release only. The two points are listed below.
+
+.. list-table:: Cover points of the overlapped step
    :header-rows: 1
    :widths: 38 32 30
 
@@ -1023,22 +1063,8 @@ tests check the records, ``G`` and the release only.
        with its pass and stays there, on a lane other than that of the
        union.
      - ``engine_late_pop_link``
-   * - ``cover_grow_overflow_collapsed``
-     - The fusion store overflows in a pass with ``k > 1``.
-     - ``engine_overflow_overlap``
-   * - ``cover_uf_union_repeated``
-     - A union of the recovery scan finds both operands in one cluster.
-     - ``engine_overflow_overlap``
-   * - ``cover_grow_collapse_both_ends``
-     - The second token of a pass with ``k > 1`` fills an edge grown from
-       both ends.
-     - ``engine_collapse_classes``
-   * - ``cover_peel_release_in_flight``
-     - ``final_layers`` rises while a tree is in flight and the peel stream
-       has not ended.
-     - ``engine_release_reach``
 
-``cover_fusion_overflow_scan`` and ``cover_peel_tree_out_of_order`` already
+``cover_fusion_overflow_scan`` and ``cover_peel_tree_out_of_order`` also
 cover the overflow of ``engine_overflow_overlap`` and the short tree of
 ``engine_release_reach``.
 

@@ -77,19 +77,24 @@ module cq_cover_points
     input logic         [GRAPHS-1:0]                   lookup_accept,
     input logic         [GRAPHS-1:0]                   lookup_rsp_valid,
     input logic                                        record_release,
+    input logic         [GRAPHS-1:0][     LAYER_W-1:0] peel_final_layers,
+    input logic         [GRAPHS-1:0]                   peel_stream_done,
 
     // growth lanes and support banks
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_token_valid,
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_token_read,
-    input cq_support_bank_t [GRAPHS-1:0][GROW_LANES-1:0] grow_token_bank,
-    input cq_support_word_t [GRAPHS-1:0][GROW_LANES-1:0] grow_token_word,
-    input logic             [GRAPHS-1:0]                 grow_token_enable,
-    input logic             [GRAPHS-1:0]                 grow_group_fire,
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_group_lanes,
-    input cq_vertex_t       [GRAPHS-1:0][GROW_LANES-1:0] grow_group_vertex,
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_query_valid,
-    input logic             [GRAPHS-1:0][GROW_LANES-1:0] grow_event_lanes,
-    input logic             [GRAPHS-1:0][    STEP_W-1:0] grow_steps,
+    input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_token_valid,
+    input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_token_read,
+    input cq_support_bank_t [GRAPHS-1:0][   GROW_LANES-1:0] grow_token_bank,
+    input cq_support_word_t [GRAPHS-1:0][   GROW_LANES-1:0] grow_token_word,
+    input logic             [GRAPHS-1:0]                    grow_token_enable,
+    input logic             [GRAPHS-1:0]                    grow_group_fire,
+    input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_group_lanes,
+    input cq_vertex_t       [GRAPHS-1:0][   GROW_LANES-1:0] grow_group_vertex,
+    input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_query_valid,
+    input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_event_lanes,
+    input logic             [GRAPHS-1:0][       STEP_W-1:0] grow_steps,
+    input cq_pass_steps_t   [GRAPHS-1:0]                    grow_pass_steps,
+    input logic             [GRAPHS-1:0][SUPPORT_BANKS-1:0] grow_bank_again,
+    input logic             [GRAPHS-1:0][SUPPORT_BANKS-1:0] grow_bank_filled,
 
     // root table ports and commit stage
     input logic       [GRAPHS-1:0][GROW_LANES-1:0] uf_lane_valid,
@@ -103,6 +108,8 @@ module cq_cover_points
     input logic       [GRAPHS-1:0]                 uf_head_valid,
     input cq_uf_op_e  [GRAPHS-1:0]                 uf_head_op,
     input logic       [GRAPHS-1:0]                 uf_head_commit,
+    input logic       [GRAPHS-1:0][1:0][VERTEX_W-1:0]
+                                                   uf_head_vertex,
     input logic       [GRAPHS-1:0][           1:0] uf_side_done,
     input logic       [GRAPHS-1:0][           1:0] uf_side_stale,
     input logic       [GRAPHS-1:0][           1:0] uf_side_forward,
@@ -117,6 +124,7 @@ module cq_cover_points
 );
 
   // Phase encodings of cq_grow, as in cq_grow_check
+  localparam logic [3:0] GrowStatePass = 4'd5;
   localparam logic [3:0] GrowStateUnion = 4'd6;
   localparam logic [3:0] GrowStateScan = 4'd7;
   localparam int StallCountW = 8;
@@ -392,6 +400,8 @@ module cq_cover_points
   logic [GRAPHS-1:0] scan_waits;
   logic [GRAPHS-1:0] overflow_recovered;
   logic [GRAPHS-1:0] step_collapsed;
+  logic [GRAPHS-1:0] overflow_collapsed;
+  logic [GRAPHS-1:0] both_ends_collapsed;
 
   // Vertices a and b of graph g are joined by a spatial or a time edge. The
   // address is not needed for that.
@@ -462,6 +472,12 @@ module cq_cover_points
     end
 
     assign step_collapsed[g] = grow_steps[g] > steps_q && grow_steps[g] - steps_q > STEP_W'(1);
+
+    // Pass of several steps
+    assign overflow_collapsed[g] = grow_pass_steps[g] > cq_pass_steps_t'(1) && event_push_valid[g]
+        && !event_push_ready[g] && grow_state[g] != GrowStateScan;
+    assign both_ends_collapsed[g] = grow_pass_steps[g] > cq_pass_steps_t'(1)
+        && |(grow_bank_filled[g] & grow_bank_again[g]);
   end
 
   cover_grow_bank_shared :
@@ -490,6 +506,12 @@ module cq_cover_points
 
   cover_grow_collapsed_step :
   cover property (|step_collapsed);
+
+  cover_grow_overflow_collapsed :
+  cover property (|overflow_collapsed);
+
+  cover_grow_collapse_both_ends :
+  cover property (|both_ends_collapsed);
 
   // ===========================================================================
   // Window formation rules
@@ -631,17 +653,21 @@ module cq_cover_points
   logic [GRAPHS-1:0] trees_all;
   logic [GRAPHS-1:0] tree_overtakes;
   logic [GRAPHS-1:0] lookup_depth_reached;
+  logic [GRAPHS-1:0] release_in_flight;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_peel_cover
     // Slot o is older than slot s when o was busy as s started
     logic [PEEL_TREES-1:0][PEEL_TREES-1:0] older;
     logic [LookupCountW-1:0]               outstanding;
+    logic [     LAYER_W-1:0]               final_layers_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        older       <= '0;
-        outstanding <= '0;
+        older          <= '0;
+        outstanding    <= '0;
+        final_layers_q <= '0;
       end else begin
+        final_layers_q <= peel_final_layers[g];
         outstanding <= outstanding + LookupCountW'(lookup_accept[g])
             - LookupCountW'(lookup_rsp_valid[g]);
         if (peel_start[g]) older[peel_start_slot[g]] <= peel_slot_busy[g];
@@ -653,6 +679,8 @@ module cq_cover_points
     assign tree_overtakes[g]       = peel_retire[g] &&
         |(older[peel_retire_slot[g]] & peel_slot_busy[g]);
     assign lookup_depth_reached[g] = outstanding == LookupCountW'(EDGE_LOOKUP_DEPTH);
+    assign release_in_flight[g]    = peel_final_layers[g] > final_layers_q
+        && |peel_slot_busy[g] && !peel_stream_done[g];
   end
 
   cover_peel_two_trees :
@@ -670,6 +698,9 @@ module cq_cover_points
   cover_release_before_last_tree :
   cover property (record_release && |peel_slot_busy);
 
+  cover_peel_release_in_flight :
+  cover property (|release_in_flight);
+
   // ===========================================================================
   // Root table conflicts
   // ===========================================================================
@@ -681,6 +712,7 @@ module cq_cover_points
   logic [GRAPHS-1:0] uf_side_refreshed;
   logic [GRAPHS-1:0] uf_union_forward;
   logic [GRAPHS-1:0] uf_peel_lane_bank;
+  logic [GRAPHS-1:0] uf_union_repeated;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
     logic [GROW_LANES-1:0]               lane_fire;
@@ -753,6 +785,24 @@ module cq_cover_points
 
     assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
         |uf_side_forward[g];
+
+    // -------------------------------------------------------------------------
+    // Unions of the recovery scan
+    // -------------------------------------------------------------------------
+    // The unions stored before an overflow have all committed when the scan
+    // starts, so every union from then until the next pass comes from a scan
+    // event. Its two sides end at one root when both operands were already
+    // joined.
+    logic scan_unions;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || decode_start[g] || grow_state[g] == GrowStatePass) scan_unions <= 1'b0;
+      else if (grow_state[g] == GrowStateScan) scan_unions <= 1'b1;
+    end
+
+    assign uf_union_repeated[g] = (scan_unions || grow_state[g] == GrowStateScan)
+        && uf_head_commit[g] && uf_head_op[g] == UF_UNION
+        && uf_head_vertex[g][0] == uf_head_vertex[g][1];
   end
 
   cover_uf_two_lanes_one_bank :
@@ -778,6 +828,9 @@ module cq_cover_points
 
   cover_uf_side_refreshed :
   cover property (|uf_side_refreshed);
+
+  cover_uf_union_repeated :
+  cover property (|uf_union_repeated);
 
   // ===========================================================================
   // Frames and output
@@ -855,6 +908,8 @@ bind cq_top cq_cover_points u_cover_points (
     .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid}),
     .record_release  (u_frame.head_load && u_frame.decoding
                       && (u_frame.head_buffer == u_frame.decode_buffer)),
+    .peel_final_layers({correction_if[1].final_layers, correction_if[0].final_layers}),
+    .peel_stream_done ({g_engine[1].u_peel.sequence_done, g_engine[0].u_peel.sequence_done}),
     .grow_token_valid ({g_engine[1].u_grow.u_datapath.token_valid,
                         g_engine[0].u_grow.u_datapath.token_valid}),
     .grow_token_read  ({g_engine[1].u_grow.u_datapath.token_read,
@@ -874,6 +929,12 @@ bind cq_top cq_cover_points u_cover_points (
     .grow_event_lanes ({g_engine[1].u_grow.u_datapath.event_push_lanes,
                         g_engine[0].u_grow.u_datapath.event_push_lanes}),
     .grow_steps       ({edge_if[1].steps, edge_if[0].steps}),
+    .grow_pass_steps  ({g_engine[1].u_grow.u_datapath.u_collapse.pass_steps,
+                        g_engine[0].u_grow.u_datapath.u_collapse.pass_steps}),
+    .grow_bank_again  ({g_engine[1].u_grow.u_datapath.u_support.bank_again,
+                        g_engine[0].u_grow.u_datapath.u_support.bank_again}),
+    .grow_bank_filled ({g_engine[1].u_grow.u_datapath.u_support.bank_filled,
+                        g_engine[0].u_grow.u_datapath.u_support.bank_filled}),
     .uf_lane_valid({uf_if[1].lane_valid, uf_if[0].lane_valid}),
     .uf_lane_ready({uf_if[1].lane_ready, uf_if[0].lane_ready}),
     .uf_lane_req({uf_if[1].lane_req, uf_if[0].lane_req}),
@@ -885,6 +946,7 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
     .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
     .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
+    .uf_head_vertex({g_engine[1].u_uf.u_commit.side_vertex, g_engine[0].u_uf.u_commit.side_vertex}),
     .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
     .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
     .uf_side_forward({g_engine[1].u_uf.u_commit.forward_hit, g_engine[0].u_uf.u_commit.forward_hit}),
