@@ -67,6 +67,11 @@ PROOF_UNITS = {
     "peel_marks": ("cq_peel_marks", [
         "rtl/cq_pkg.sv", "rtl/common/cq_sram_pkg.sv", "rtl/common/cq_sram_2p.sv",
         "rtl/units/cq_peel_marks.sv"]),
+    "uf_commit": ("cq_uf_commit", [
+        "rtl/cq_pkg.sv", "rtl/units/cq_uf_pkg.sv", "rtl/units/cq_uf_commit.sv"]),
+    "peel_release": ("cq_peel_release", [
+        "rtl/cq_pkg.sv", "rtl/units/cq_peel_pkg.sv", "rtl/common/cq_fifo.sv",
+        "rtl/units/cq_peel_release.sv"]),
 }
 
 # Row: unit, unchanged modules kept as black boxes, nets that are no cut
@@ -101,6 +106,9 @@ PROOFS = {
     "m71": ("uf", ["cq_uf_bank", "cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule",
                    "cq_uf_commit"], [], True),
     "m67": ("uf_schedule", [], ["older"], False),
+    "m77": ("uf_commit", [], [], False),
+    "m86": ("peel_release", [], [], False),
+    "m87": ("peel_release", [], [], False),
 }
 
 PROOF_TIME_LIMIT = 1200

@@ -90,6 +90,7 @@ struct Observed {
   uint64_t         lane_fires  = 0;
   uint64_t         peel_fires  = 0;
   bool             finished    = false;
+  std::vector<int> step_rises;
   std::vector<std::string> problems;
 };
 
@@ -150,6 +151,8 @@ class Bench {
     }
     int released   = 0;
     int peel_floor = -1;
+    settle();
+    int last_steps = dut_->steps;
 
     auto problem = [&seen, &decode, this](const std::string& text) {
       std::string line = "cycle " + std::to_string(cycle) + ": " + text;
@@ -188,6 +191,17 @@ class Bench {
       dut_->correction_ready = uniform(rng) < decode.ready;
       dut_->carry_ready      = uniform(rng) < decode.ready;
       settle();
+
+      // steps added by each pass
+      // The count is cleared when a decode begins, so a fall starts the list
+      // again and the value it falls to is the first rise.
+      int steps_now = dut_->steps;
+      if (!done_seen && steps_now != last_steps) {
+        if (steps_now < last_steps) seen.step_rises.clear();
+        int base = steps_now < last_steps ? 0 : last_steps;
+        if (steps_now > base) seen.step_rises.push_back(steps_now - base);
+      }
+      last_steps = steps_now;
 
       // release count
       int final_layers = dut_->final_layers;
@@ -1773,6 +1787,7 @@ const std::vector<std::pair<std::string, std::string>> TEST_PARTS = {
     {"engine_pass_count_d17",        "schedule"},
     {"engine_release_reach",         "schedule"},
     {"engine_collapse_classes",      "schedule"},
+    {"engine_collapse_no_active",    "schedule"},
     {"engine_random_classes_d3",     "classes"},
     {"engine_random_classes_d5",     "classes"},
     {"engine_random_classes_d9",     "classes"},
@@ -2596,6 +2611,40 @@ int main(int argc, char** argv) {
                       static_cast<unsigned long long>(seen.cycles));
         }
     verdict("engine_overflow_overlap", tally);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Collapse after a step whose responses report no active root
+  // ---------------------------------------------------------------------------
+  // Defect u fills its boundary edges of class c in the second pass, and the
+  // boundary responses of that step report a root on the boundary. The third
+  // pass must then apply the smallest need left, 6 - 2c steps, up to the
+  // class-3 edges of t. This case is placed last so that the bench stream of
+  // the other tests stays as it was.
+  if (wanted("engine_collapse_no_active")) {
+    Tally tally;
+    for (int graph = 0; graph < 2; graph++)
+      for (int nearest = 0; nearest < 4; nearest++) {
+        Decode decode = collapse_classes(graph, nearest, 0, false);
+        decode.name  = "collapse no active root, class " + std::to_string(nearest);
+        decode.steps = 8;
+        std::vector<int> expected = {1, 2 * nearest + 1};
+        if (nearest < 3) expected.push_back(6 - 2 * nearest);
+
+        Observed seen;
+        if (!check(bench, decode, tally, &seen)) continue;
+        if (seen.step_rises == expected) continue;
+        auto text = [](const std::vector<int>& rises) {
+          std::string list;
+          for (int rise : rises) list += " " + std::to_string(rise);
+          return list;
+        };
+        std::string line = "steps per pass" + text(seen.step_rises) + " against" + text(expected);
+        tally.failures++;
+        std::printf("  %s: %s\n    %s\n", decode.name.c_str(), describe(decode).c_str(), line.c_str());
+        if (fail_fast) stop_early("pass schedule", decode.name + ", " + describe(decode), {line});
+      }
+    verdict("engine_collapse_no_active", tally);
   }
 
   for (int distance : {3, 5, 17}) {
