@@ -343,8 +343,9 @@ run on that build.
      - The windows of ``engine_collapse_classes`` with no dead qubit and
        no chain ``v``, ``w``, ``q``. ``u`` fills its class-``c`` boundary
        edges in the second pass, and every response of that step reports a
-       root on the boundary. The steps added by each pass must be 1, ``2c+1`` and
-       ``6-2c`` (1 and 7 for class 3), and ``G`` is 8. Both graphs at d = 9.
+       root on the boundary. The steps added by each pass must be 1,
+       ``2c+1`` and ``6-2c`` (1 and 7 for class 3), and ``G`` is 8. Both
+       graphs at d = 9.
    * - ``engine_random_classes_d3``, ``_d5``, ``_d9``, ``_d17``
      - Random windows as in ``engine_random_d3`` to ``_d17``, with a
        random weight class on every edge, from a seed of their own.
