@@ -335,7 +335,9 @@ no walker stops every younger one. A walked side is loaded in ``SIDE_WAIT``,
 so a request is first offered walkers in the cycle after its acceptance,
 which keeps the port ready and the count of accepted requests out of the
 assignment logic. The walk of a side starts in the cycle in which it takes a
-walker. The cursor then advances over the offered entries whose sides all
+walker. The assignment gives a walker its start vertex and side only. The
+walker reads the pass of its request from the entry of that side, which is
+not loaded again until the request has committed. The cursor then advances over the offered entries whose sides all
 have a walker, never past the entries of the table at the start of the
 cycle, and drops by the number of entries that commit in the cycle.
 

@@ -18,6 +18,8 @@ module cq_uf_pool_check
     input logic         [   UF_ENTRIES-1:0]                 entry_retire,
     input logic         [     UF_ENTRY_W:0]                 assign_offset,
     input logic         [      UF_POOL-1:0]                 walker_start,
+    input logic         [      UF_POOL-1:0][ UF_SIDE_W-1:0] walker_start_side,
+    input cq_uf_pass_t  [      UF_POOL-1:0]                 walker_pass,
     input logic         [      UF_POOL-1:0]                 walker_busy,
     input logic         [      UF_POOL-1:0][UF_ENTRY_W-1:0] walker_owner,
     input logic         [      UF_POOL-1:0]                 walker_owner_side,
@@ -86,6 +88,26 @@ module cq_uf_pool_check
                        |-> walker_side[walker] != walker_side[other])
       else $error("walkers %0d and %0d both hold side %0d", walker, other, walker_side[walker]);
     end
+  end
+
+  // The pass a walker uses is the one its entry held when the walk started,
+  // and the entry is not loaded again while the walker serves it
+  for (genvar walker = 0; walker < UF_POOL; walker++) begin : g_pass
+    cq_uf_pass_t given_pass;
+
+    always_ff @(posedge clk) begin
+      if (walker_start[walker]) given_pass <= entry_pass[walker_start_side[walker][UF_SIDE_W-1:1]];
+    end
+
+    walker_pass_of_entry :
+    assert property (walker_busy[walker] |-> walker_pass[walker] == given_pass
+                     && walker_pass[walker] == entry_pass[walker_owner[walker]])
+    else $error("walker %0d uses pass %0d, its walk started with pass %0d", walker,
+                walker_pass[walker].pass, given_pass.pass);
+
+    walker_entry_kept :
+    assert property (walker_busy[walker] |-> !entry_load[walker_owner[walker]])
+    else $error("entry %0d is loaded while walker %0d serves it", walker_owner[walker], walker);
   end
 
   walkers_match_sides :
@@ -457,6 +479,8 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .entry_retire       (entry_retire),
     .assign_offset      (assign_offset),
     .walker_start       (walker_start),
+    .walker_start_side  (walker_start_side),
+    .walker_pass        (walker_pass),
     .walker_busy        (walker_busy),
     .walker_owner       (walker_owner),
     .walker_owner_side  (walker_owner_side),

@@ -235,7 +235,7 @@ module cq_uf
   logic         [ UF_POOL-1:0][UF_ENTRY_W-1:0] walker_owner;
   logic         [ UF_POOL-1:0]                 walker_owner_side;
   logic         [ UF_POOL-1:0][ UF_SIDE_W-1:0] walker_start_side;
-  cq_uf_pass_t  [ UF_POOL-1:0]                 walker_start_pass;
+  cq_uf_pass_t  [ UF_POOL-1:0]                 walker_pass;
   logic         [ UF_POOL-1:0]                 walker_request;
   logic         [ UF_POOL-1:0][  VERTEX_W-1:0] walker_current;
   logic         [ UF_POOL-1:0][ UF_BANK_W-1:0] walker_bank;
@@ -278,7 +278,12 @@ module cq_uf
     end
   end
 
+  // A walker reads the pass of its request from the entry it serves instead
+  // of taking it from the assignment select. The first compare needs it in
+  // the cycle after the start, when the owner is already registered, and the
+  // entry is not loaded again before its side is handed off and commits.
   for (genvar walker = 0; walker < UF_POOL; walker++) begin : g_walker
+    assign walker_pass[walker]       = entry_pass[walker_owner[walker]];
     assign walker_bank[walker]       = uf_bank(walker_current[walker]);
     assign walker_halve_bank[walker] = uf_bank(walker_halve_addr[walker]);
     assign walker_grant[walker]      = bank_grant[walker_bank[walker]][walker];
@@ -291,7 +296,7 @@ module cq_uf
         .generation  (generation),
         .start       (walker_start[walker]),
         .start_vertex(walker_start_vertex[walker]),
-        .start_pass  (walker_start_pass[walker]),
+        .request     (walker_pass[walker]),
         .busy        (walker_busy[walker]),
         .read_request(walker_request[walker]),
         .current     (walker_current[walker]),
@@ -329,15 +334,13 @@ module cq_uf
       .count              (count),
       .commit_count       (commit_count),
       .entry_req          (entry_req),
-      .entry_pass         (entry_pass),
       .side_state         (side_state),
       .walker_busy        (walker_busy),
       .assign_offset      (assign_offset),
       .side_given         (side_given),
       .walker_start       (walker_start),
       .walker_start_vertex(walker_start_vertex),
-      .walker_start_side  (walker_start_side),
-      .walker_start_pass  (walker_start_pass)
+      .walker_start_side  (walker_start_side)
   );
 
   cq_uf_schedule u_schedule (
@@ -501,7 +504,11 @@ module cq_uf
     cq_uf_op_e                    op;
     logic        [  VERTEX_W-1:0] operand;
     logic        [  VERTEX_W-1:0] vertex;
+    // A group member reads the state and flags of its word, not its tags
+    /* verilator lint_off UNUSEDSIGNAL */
+    cq_uf_forward_t               forward;
     cq_uf_word_t                  word;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic                         live;
     logic                         match;
     logic                         tag_stop;
@@ -515,19 +522,12 @@ module cq_uf
     assign vertex  = side_vertex[side];
 
     // Forwarding as at the head, from the writes of the previous commit
-    always_comb begin
-      word  = side_word[side];
-      match = side_match[side];
-      for (int write = 0; write < 2; write++) begin
-        if (writes[write].valid && (writes[write].addr == vertex)) begin
-          word  = writes[write].word;
-          match = (writes[write].word.pass_tag == entry_pass[entry].pass);
-        end
-      end
-    end
-
-    assign live = uf_live(word, generation);
-    assign tag_stop = entry_pass[entry].growth && live && !word.root && match;
+    assign forward  = uf_forward(vertex, side_word[side], side_match[side], writes, generation,
+                                 entry_pass[entry].growth, entry_pass[entry].pass);
+    assign word     = forward.word;
+    assign match    = forward.pass_match;
+    assign live     = forward.live;
+    assign tag_stop = forward.tag_stop;
     assign group_find[slot] = (op == UF_FIND);
     assign group_tagged[slot] = tag_stop;
     assign settled = (side_state[side] == SIDE_DONE) && (!live || word.root || tag_stop);

@@ -12,15 +12,13 @@ module cq_uf_assign
     input  logic        [     UF_ENTRY_W:0]                count,
     input  logic        [   UF_COUNT_W-1:0]                commit_count,
     input  cq_uf_req_t  [   UF_ENTRIES-1:0]                entry_req,
-    input  cq_uf_pass_t [   UF_ENTRIES-1:0]                entry_pass,
     input  cq_uf_side_e [UF_SIDE_COUNT-1:0]                side_state,
     input  logic        [      UF_POOL-1:0]                walker_busy,
     output logic        [     UF_ENTRY_W:0]                assign_offset,
     output logic        [UF_SIDE_COUNT-1:0]                side_given,
     output logic        [      UF_POOL-1:0]                walker_start,
     output logic        [      UF_POOL-1:0][ VERTEX_W-1:0] walker_start_vertex,
-    output logic        [      UF_POOL-1:0][UF_SIDE_W-1:0] walker_start_side,
-    output cq_uf_pass_t [      UF_POOL-1:0]                walker_start_pass
+    output logic        [      UF_POOL-1:0][UF_SIDE_W-1:0] walker_start_side
 );
 
   localparam int WindowSides = UF_PORTS * UF_SIDES;
@@ -45,8 +43,6 @@ module cq_uf_assign
   logic [   UF_PORTS-1:0]                window_valid;
   logic [    WindowW-1:0]                need_total;
 
-  cq_uf_pass_t [WindowSides-1:0] window_pass;
-
   logic [    UF_POOL-1:0][  UF_POOL_W:0] free_rank;
   logic [    UF_POOL_W:0]                free_total;
 
@@ -66,8 +62,6 @@ module cq_uf_assign
       window_vertex[2*position+1] = entry_req[entry].b.addr;
       window_side[2*position]     = {entry, 1'b0};
       window_side[2*position+1]   = {entry, 1'b1};
-      window_pass[2*position]     = entry_pass[entry];
-      window_pass[2*position+1]   = entry_pass[entry];
       window_valid[position]      = in_table;
     end
   end
@@ -131,7 +125,6 @@ module cq_uf_assign
     walker_start        = '0;
     walker_start_vertex = '0;
     walker_start_side   = '0;
-    walker_start_pass   = '0;
     for (int walker = 0; walker < UF_POOL; walker++) begin
       walker_start[walker] = !walker_busy[walker]
                            && (free_rank[walker] < (UF_POOL_W + 1)'(need_total));
@@ -139,7 +132,6 @@ module cq_uf_assign
         if (window_need[side] && ((UF_POOL_W + 1)'(window_rank[side]) == free_rank[walker])) begin
           walker_start_vertex[walker] = walker_start_vertex[walker] | window_vertex[side];
           walker_start_side[walker]   = walker_start_side[walker] | window_side[side];
-          walker_start_pass[walker]   = walker_start_pass[walker] | window_pass[side];
         end
       end
     end

@@ -64,15 +64,16 @@ module cq_uf_commit
   // The previous commit is written in this cycle and the walkers only see it
   // at the next edge, so the head takes it from the slots directly. This is
   // what lets unions on one root commit back to back.
-  cq_uf_word_t  [UF_SIDES-1:0] current;
-  logic         [UF_SIDES-1:0] forward_hit;
-  logic         [UF_SIDES-1:0] match;
-  logic         [UF_SIDES-1:0] tag_stop;
-  logic         [UF_SIDES-1:0] live;
-  logic         [UF_SIDES-1:0] root;
-  logic         [UF_SIDES-1:0] stale;
-  logic         [UF_SIDES-1:0] settled;
-  cq_uf_state_t [UF_SIDES-1:0] state;
+  cq_uf_forward_t [UF_SIDES-1:0] forward;
+  cq_uf_word_t    [UF_SIDES-1:0] current;
+  logic           [UF_SIDES-1:0] forward_hit;
+  logic           [UF_SIDES-1:0] match;
+  logic           [UF_SIDES-1:0] tag_stop;
+  logic           [UF_SIDES-1:0] live;
+  logic           [UF_SIDES-1:0] root;
+  logic           [UF_SIDES-1:0] stale;
+  logic           [UF_SIDES-1:0] settled;
+  cq_uf_state_t   [UF_SIDES-1:0] state;
 
   // A side whose walked root was linked under another root is stale. Its
   // walker follows the new parent from the next cycle, so the union waits and
@@ -80,22 +81,17 @@ module cq_uf_commit
   // child of its own pass, also one taken from a write slot.
   always_comb begin
     for (int side = 0; side < UF_SIDES; side++) begin
-      current[side]     = side_word[side];
-      forward_hit[side] = 1'b0;
-      match[side]       = side_match[side];
-      for (int slot = 0; slot < 2; slot++) begin
-        if (writes[slot].valid && (writes[slot].addr == side_vertex[side])) begin
-          current[side]     = writes[slot].word;
-          forward_hit[side] = 1'b1;
-          match[side]       = (writes[slot].word.pass_tag == head_req.pass);
-        end
-      end
-      live[side]     = uf_live(current[side], generation);
-      root[side]     = live[side] && current[side].root;
-      tag_stop[side] = head_growth && live[side] && !current[side].root && match[side];
-      stale[side]    = live[side] && !current[side].root && !tag_stop[side];
-      settled[side]  = side_done[side] && !stale[side];
-      state[side]    = current[side].payload.state;
+      forward[side]     = uf_forward(side_vertex[side], side_word[side], side_match[side], writes,
+                                     generation, head_growth, head_req.pass);
+      current[side]     = forward[side].word;
+      forward_hit[side] = forward[side].forwarded;
+      match[side]       = forward[side].pass_match;
+      live[side]        = forward[side].live;
+      tag_stop[side]    = forward[side].tag_stop;
+      root[side]        = live[side] && current[side].root;
+      stale[side]       = live[side] && !current[side].root && !tag_stop[side];
+      settled[side]     = side_done[side] && !stale[side];
+      state[side]       = current[side].payload.state;
     end
   end
 

@@ -152,6 +152,16 @@ package cq_uf_pkg;
     logic                pass_match;
   } cq_uf_found_t;
 
+  // Word of an end about to commit, after the write slots of the previous
+  // commit
+  typedef struct packed {
+    cq_uf_word_t word;
+    logic        forwarded;
+    logic        pass_match;
+    logic        live;
+    logic        tag_stop;
+  } cq_uf_forward_t;
+
   typedef enum logic [1:0] {
     WALK_IDLE = 2'd0,
     WALK_READ = 2'd1,
@@ -233,6 +243,30 @@ package cq_uf_pkg;
         end
       end
     end
+    return result;
+  endfunction
+
+  // An end at the head or in a find group takes a write to its vertex in
+  // place of its word. A growth find stops on a live child tagged with its
+  // own pass, whether the word came from its walk or from a slot.
+  function automatic cq_uf_forward_t uf_forward(input logic [VERTEX_W-1:0] vertex,
+                                                input cq_uf_word_t word, input logic pass_match,
+                                                input cq_uf_write_t [1:0] writes,
+                                                input logic [UF_TAG_W-1:0] generation,
+                                                input logic growth, input logic [PASS_W-1:0] pass);
+    cq_uf_forward_t result;
+    result.word       = word;
+    result.forwarded  = 1'b0;
+    result.pass_match = pass_match;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (writes[slot].valid && (writes[slot].addr == vertex)) begin
+        result.word       = writes[slot].word;
+        result.forwarded  = 1'b1;
+        result.pass_match = (writes[slot].word.pass_tag == pass);
+      end
+    end
+    result.live     = uf_live(result.word, generation);
+    result.tag_stop = growth && result.live && !result.word.root && result.pass_match;
     return result;
   endfunction
 

@@ -13,7 +13,7 @@ module cq_uf_walker
     input  logic         [UF_TAG_W-1:0]                generation,
     input  logic                                       start,
     input  logic         [VERTEX_W-1:0]                start_vertex,
-    input  cq_uf_pass_t                                start_pass,
+    input  cq_uf_pass_t                                request,
     output logic                                       busy,
     output logic                                       read_request,
     output logic         [VERTEX_W-1:0]                current,
@@ -38,7 +38,6 @@ module cq_uf_walker
   // ===========================================================================
 
   cq_uf_walk_e                 state;
-  cq_uf_pass_t                 request;
   logic                        start_defect;
   logic        [ VERTEX_W-1:0] cursor;
   cq_uf_word_t                 held;
@@ -218,10 +217,6 @@ module cq_uf_walker
         default: ;
       endcase
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) request <= start_pass;
   end
 
   always_ff @(posedge clk) begin
