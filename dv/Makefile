@@ -446,7 +446,7 @@ gate:
 gate-reset: $(GATE_NETLIST)
 	@mkdir -p $(BUILD_GATE)
 	@start=$$(date +%s); \
-	iverilog -g2012 -gno-specify -o $(BUILD_GATE)/reset.vvp -s cq_gate_reset_tb \
+	cd $(ROOT) && iverilog -g2012 -gno-specify -o $(BUILD_GATE)/reset.vvp -s cq_gate_reset_tb \
 	  -c $(ROOT)/dv/sram/sram_models.f $(CELL_MODELS)/sg13g2_udp.v $(CELL_MODELS)/sg13g2_stdcell.v \
 	  $(GATE_NETLIST) $(ROOT)/dv/gate/cq_gate_reset_tb.sv || exit 1; \
 	echo "compile gate_reset: $$(( $$(date +%s) - start )) s"; \
@@ -460,7 +460,7 @@ gate-reset-rtl:
 	@mkdir -p $(BUILD_GATE)
 	cd $(ROOT) && GATE_FILE_LIST=rtl/cq_d5.f GATE_OUTPUT=$(BUILD_GATE)/cq_top_rtl_d5.v \
 	  yosys -q -l $(BUILD_GATE)/rtl_netlist.log -c dv/gate/rtl_netlist.tcl
-	iverilog -g2012 -o $(BUILD_GATE)/reset_rtl.vvp -s cq_gate_reset_tb \
+	cd $(ROOT) && iverilog -g2012 -o $(BUILD_GATE)/reset_rtl.vvp -s cq_gate_reset_tb \
 	  -c $(ROOT)/dv/sram/sram_models.f $(BUILD_GATE)/cq_top_rtl_d5.v $(ROOT)/dv/gate/cq_gate_reset_tb.sv
 	vvp -n $(BUILD_GATE)/reset_rtl.vvp +cycles=$(GATE_RESET_CYCLES) | tee $(BUILD_GATE)/reset_rtl_run.log
 	@grep -q '^PASS gate_reset' $(BUILD_GATE)/reset_rtl_run.log
