@@ -115,7 +115,8 @@ module cq_cover_points
 );
 
   // Phase encodings of cq_grow, as in cq_grow_check
-  localparam logic [3:0] GrowStateUnion = 4'd6;
+  localparam logic [3:0] GrowStatePass = 4'd5;
+  localparam logic [3:0] GrowStateFence = 4'd6;
   localparam logic [3:0] GrowStateScan = 4'd7;
   localparam int StallCountW = 8;
   localparam int OutputStallCycles = 100;
@@ -439,8 +440,7 @@ module cq_cover_points
     assign scan_waits[g]        = grow_state[g] == GrowStateScan && !grow_token_enable[g]
         && reads != '0;
 
-    // An overflow counts as recovered once its scan hands back to the union
-    // phase
+    // An overflow counts as recovered once its scan hands back to the fence
     logic scan_seen;
 
     always_ff @(posedge clk) begin
@@ -448,7 +448,7 @@ module cq_cover_points
       else if (overflow_scan[g]) scan_seen <= 1'b1;
     end
 
-    assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateUnion;
+    assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateFence;
   end
 
   cover_grow_bank_shared :
@@ -662,6 +662,7 @@ module cq_cover_points
   logic [GRAPHS-1:0] uf_side_refreshed;
   logic [GRAPHS-1:0] uf_union_forward;
   logic [GRAPHS-1:0] uf_peel_lane_bank;
+  logic [GRAPHS-1:0] uf_union_in_pass;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
     logic [GROW_LANES-1:0]               lane_fire;
@@ -734,6 +735,9 @@ module cq_cover_points
 
     assign uf_union_forward[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION &&
         |uf_side_forward[g];
+
+    assign uf_union_in_pass[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION
+        && grow_state[g] == GrowStatePass;
   end
 
   cover_uf_two_lanes_one_bank :
@@ -759,6 +763,9 @@ module cq_cover_points
 
   cover_uf_side_refreshed :
   cover property (|uf_side_refreshed);
+
+  cover_uf_union_in_pass :
+  cover property (|uf_union_in_pass);
 
   // ===========================================================================
   // Frames and output

@@ -86,16 +86,27 @@ module cq_grow_check
     // growth state
     input logic [$clog2(VERTEX_MAX+1)-1:0] active_count,
     input logic [              STEP_W-1:0] step,
-    input logic                            pass_begin,
+    input logic [              PASS_W-1:0] pass,
+    input logic [              DIST_W-1:0] distance,
+    input logic                            step_rise,
+    input logic                            fence_open,
+    input logic                            union_tail,
+    input logic                            join_tail,
+    input logic                            scan_start,
+    input logic                            lanes_empty,
+    input logic                            links_idle,
+    input logic                            linking_valid,
+    input logic [$clog2(GROW_LANES+1)-1:0] pop_tally,
+    input logic [$clog2(GROW_LANES+1)-1:0] push_tally,
     input logic                            requests_done
 );
 
   // Encodings of cq_grow's phase register
   localparam logic [3:0] StateIdle = 4'd1;
   localparam logic [3:0] StateLoad = 4'd3;
-  localparam logic [3:0] StateCheck = 4'd4;
+  localparam logic [3:0] StateDrain = 4'd4;
   localparam logic [3:0] StatePass = 4'd5;
-  localparam logic [3:0] StateUnion = 4'd6;
+  localparam logic [3:0] StateFence = 4'd6;
   localparam logic [3:0] StateScan = 4'd7;
   localparam int RingDepth = 8;
   localparam int SupportLatency = 4;
@@ -157,14 +168,17 @@ module cq_grow_check
     assert property (rsp_valid[lane] |-> request_pop_valid[lane])
     else $error("lane %0d root table response without a request", lane);
 
-    // Loads ask for defects only, passes for finds only, and the union phase
-    // and the scan for unions and boundaries only
+    // Defects are asked before the first fence, finds only by a pass, and
+    // unions never once growth has ended
     request_kind :
     assert property (lane_valid[lane] |->
-        ((state == StateLoad || state == StateCheck) && lane_req[lane].op == UF_DEFECT)
-        || (state == StatePass && lane_req[lane].op == UF_FIND)
-        || ((state == StateUnion || state == StateScan)
-            && (lane_req[lane].op == UF_UNION || lane_req[lane].op == UF_BOUNDARY)))
+        (lane_req[lane].op == UF_DEFECT && lane_req[lane].pass == '0
+         && (state == StateLoad || (state == StateFence && pass == '0)))
+        || (lane_req[lane].op == UF_FIND && lane_req[lane].pass != '0
+            && (state == StatePass || state == StateFence || state == StateDrain))
+        || ((lane_req[lane].op == UF_UNION || lane_req[lane].op == UF_BOUNDARY)
+            && lane_req[lane].pass == pass
+            && (state == StatePass || state == StateFence || state == StateScan)))
     else $error("lane %0d request %0d outside its phase", lane, lane_req[lane].op);
 
     pend_no_overflow :
@@ -326,7 +340,8 @@ module cq_grow_check
   // A full store may drop events in a pass, never in the recovery scan, and
   // every drop is flagged for the scan
   event_drop_in_pass :
-  assert property (event_push_valid && !event_push_ready |-> state == StatePass)
+  assert property (event_push_valid && !event_push_ready |-> state == StatePass
+      || state == StateFence)
   else $error("events dropped outside a pass");
 
   event_drop_flagged :
@@ -334,8 +349,12 @@ module cq_grow_check
   else $error("events dropped without setting the overflow flag");
 
   overflow_scanned :
-  assert property (state == StateUnion && overflow |=> state == StateUnion || state == StateScan)
+  assert property (state == StateFence && overflow |=> state == StateFence || state == StateScan)
   else $error("overflow left without a recovery scan");
+
+  overflow_cleared_by_scan :
+  assert property (settled && !decode_start && $fell(overflow) |-> $past(state) == StateScan)
+  else $error("overflow flag cleared outside the recovery scan");
 
   // ===========================================================================
   // Decode invariants
@@ -366,19 +385,102 @@ module cq_grow_check
   assert property (done |=> !done)
   else $error("done longer than one cycle");
 
+  done_after_responses :
+  assert property (done |-> $past(requests_done))
+  else $error("done with a root table request unanswered");
+
+  boundary_in_range :
+  assert property (int'(boundary_count) <= VERTEX_MAX)
+  else $error("boundary FIFO count above its depth");
+
   step_no_overflow :
-  assert property (pass_begin |-> step != '1)
+  assert property (step_rise |-> step != '1)
   else $error("growth step count overflow");
 
-  // An active cluster always keeps a vertex with an open edge
-  growth_progress :
-  assert property (state == StateCheck && requests_done && active_count != '0
-      |-> boundary_count != '0)
-  else $error("active clusters left with an empty boundary FIFO");
+  // ===========================================================================
+  // Step fence and pass count
+  // ===========================================================================
 
-  pass_pops_fifo :
-  assert property (state == StatePass |-> event_pop_ready == '0)
-  else $error("events applied inside a pass");
+  fence_quiet :
+  assert property (fence_open |-> !overflow && lanes_empty && event_count == '0 && links_idle
+      && !linking_valid)
+  else $error("fence opened with work of the step still in flight");
+
+  fence_after_last_take :
+  assert property (fence_open |-> state == StateFence)
+  else $error("fence opened before the pass took its last vertex");
+
+  // No token of the next pass may see the step count before its rise
+  tail_holds_tokens :
+  assert property (union_tail |-> (token_valid & token_ready) == '0)
+  else $error("token granted before the last response of the step");
+
+  drain_holds_tokens :
+  assert property (state == StateDrain |-> (token_valid & token_ready) == '0)
+  else $error("token granted after the end of growth");
+
+  // Pass s takes the vertices pushed in step s-1, counted from the pushes
+  // and pops themselves. A recovery scan takes the pushes before its start
+  // and the count for the next pass starts again with it.
+  typedef logic [$clog2(VERTEX_MAX+1)-1:0] count_t;
+
+  count_t queued;
+  count_t queued_next;
+  count_t taken;
+  count_t taken_next;
+  count_t scan_range;
+  count_t scan_taken;
+  logic   tail;
+
+  assign tail = union_tail || join_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_start) begin
+      queued      <= '0;
+      queued_next <= '0;
+      taken       <= '0;
+      taken_next  <= '0;
+      scan_range  <= '0;
+      scan_taken  <= '0;
+    end else begin
+      if (fence_open) begin
+        queued      <= queued_next + count_t'(push_tally);
+        queued_next <= '0;
+        taken       <= taken_next + count_t'(pop_tally);
+        taken_next  <= '0;
+      end else if (scan_start) begin
+        scan_range  <= queued_next - taken_next;
+        scan_taken  <= '0;
+        queued_next <= count_t'(push_tally);
+        taken_next  <= '0;
+      end else begin
+        if (tail) queued <= queued + count_t'(push_tally);
+        else queued_next <= queued_next + count_t'(push_tally);
+        if (state == StatePass) taken <= taken + count_t'(pop_tally);
+        if (state == StateFence) taken_next <= taken_next + count_t'(pop_tally);
+        if (state == StateScan) scan_taken <= scan_taken + count_t'(pop_tally);
+      end
+    end
+  end
+
+  pass_takes_its_vertices :
+  assert property (state == StatePass && !tail ##1 state == StateFence |-> taken == queued)
+  else $error("pass took %0d vertices, %0d were queued for it", taken, queued);
+
+  scan_takes_its_range :
+  assert property (state == StateScan ##1 state == StateFence |-> scan_taken == scan_range)
+  else $error("recovery scan took %0d vertices of %0d", scan_taken, scan_range);
+
+  // G_MAX = 4*(d-1) bounds the steps, and every pass applies one step or
+  // more. The pass register counts the pass that growth ended in.
+  pass_count_bound :
+  assert property (done |-> int'(pass) <= int'(step) + 1
+      && int'(step) <= 4 * (int'(distance) - 1))
+  else $error("decode of %0d passes and %0d steps past G_MAX", pass, step);
+
+  step_bound :
+  assert property (step_rise |-> int'(step) < 4 * (int'(distance) - 1))
+  else $error("growth step count rises past G_MAX = 4*(d-1)");
 
   // ===========================================================================
   // Progress
@@ -391,7 +493,8 @@ module cq_grow_check
   assign moved = (lane_valid & lane_ready) != '0 || rsp_valid != '0
       || (token_valid & token_ready) != '0 || result_valid != '0 || dispatch_fire
       || boundary_pop_ready != '0 || event_pop_ready != '0 || boundary_push_valid != '0
-      || pend_push_valid != '0 || (defect_valid && defect_ready) || pass_begin || done;
+      || pend_push_valid != '0 || (defect_valid && defect_ready) || fence_open || step_rise
+      || done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !decode_open || moved) stall_cycles <= '0;
@@ -461,7 +564,7 @@ bind cq_grow cq_grow_check #(
     .lookup_present(edge_if.req_present),
     .lookup_addr(edge_if.req_addr),
     .lookup_rsp_valid(edge_if.rsp_valid),
-    .token_enable(scan_credit),
+    .token_enable(token_enable),
     .token_valid(u_datapath.token_valid),
     .token_ready(u_datapath.token_ready),
     .token_read(u_datapath.token_read),
@@ -552,6 +655,17 @@ bind cq_grow cq_grow_check #(
     }),
     .active_count(active_count),
     .step(step),
-    .pass_begin(pass_begin),
+    .pass(pass),
+    .distance(geometry_q.distance),
+    .step_rise(last_response && !growth_ends),
+    .fence_open(fence_open),
+    .union_tail(union_tail),
+    .join_tail(join_tail),
+    .scan_start(scan_start),
+    .lanes_empty(lanes_empty),
+    .links_idle(links_idle),
+    .linking_valid(u_datapath.linking.valid),
+    .pop_tally(pop_tally),
+    .push_tally(push_tally),
     .requests_done(requests_done)
 );

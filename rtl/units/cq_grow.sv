@@ -55,9 +55,9 @@ module cq_grow
     ST_IDLE  = 4'd1,
     ST_START = 4'd2,
     ST_LOAD  = 4'd3,
-    ST_CHECK = 4'd4,
+    ST_DRAIN = 4'd4,
     ST_PASS  = 4'd5,
-    ST_UNION = 4'd6,
+    ST_FENCE = 4'd6,
     ST_SCAN  = 4'd7,
     ST_DONE  = 4'd8
   } state_e;
@@ -67,10 +67,14 @@ module cq_grow
   logic                       decode_start_q;
   logic                       done_q;
   logic          [STEP_W-1:0] step;
+  logic          [PASS_W-1:0] pass;
   vertex_count_t              active_count;
   vertex_count_t              pass_remaining;
-  vertex_count_t              survivors;
+  vertex_count_t              next_remaining;
   vertex_count_t              scan_remaining;
+  logic                       union_tail;
+  logic                       join_tail;
+  logic                       step_pushed;
   logic                       overflow;
   lane_t                      load_lane;
 
@@ -87,21 +91,28 @@ module cq_grow
   logic                                     scrub_idle;
   logic                                     decode_begin;
   logic                                     scan_credit;
+  logic                                     token_enable;
   logic          [     GROW_LANES-1:0]      lane_load_valid;
   logic          [     GROW_LANES-1:0]      lane_load_ready;
   logic          [     GROW_LANES-1:0]      lane_delta_valid;
   logic          [     GROW_LANES-1:0][2:0] lane_delta;
+  logic          [     GROW_LANES-1:0]      lane_joined_valid;
   vertex_count_t                            boundary_count;
   logic          [EventCountWidth-1:0]      event_count;
   tally_t                                   pop_tally;
-  tally_t                                   out_tally;
-  logic                                     vertex_out_fire;
+  tally_t                                   push_tally;
+  logic                                     survivor_push;
   logic                                     event_push_valid;
   logic                                     event_push_ready;
-  logic                                     pipeline_empty;
-  logic                                     requests_done;
+  logic                                     lanes_empty;
+  logic                                     dispatch_empty;
   logic                                     links_idle;
+  logic                                     links_answered;
+  logic                                     requests_done;
+  logic                                     join_empty;
   vertex_count_t                            take_limit;
+  logic                                     dispatch_enable;
+  logic          [         PASS_W-1:0]      find_pass;
 
   // ===========================================================================
   // Defect load
@@ -124,11 +135,41 @@ module cq_grow
   end
 
   // ===========================================================================
+  // Step fence
+  // ===========================================================================
+
+  logic tail;
+  logic fence_open;
+  logic scan_start;
+  logic scan_end;
+  logic last_response;
+  logic growth_ends;
+
+  assign tail = union_tail || join_tail;
+
+  // The fence waits for the acceptance of the last union, not its commit,
+  // because the root table commits in acceptance order
+  assign fence_open = (state == ST_FENCE) && !overflow && lanes_empty && (event_count == '0)
+      && links_idle;
+  assign scan_start = (state == ST_FENCE) && overflow && lanes_empty;
+  assign scan_end = (state == ST_SCAN) && (scan_remaining == '0) && lanes_empty && dispatch_empty;
+  assign last_response = union_tail && links_answered;
+
+  assign dispatch_enable = (state == ST_PASS) || (state == ST_SCAN) || fence_open;
+  assign find_pass = fence_open ? pass + 1'b1 : pass;
+
+  // ===========================================================================
   // Lanes, support table and queues
   // ===========================================================================
 
-  assign take_limit = (state == ST_PASS) ? pass_remaining
-      : ((state == ST_SCAN) ? scan_remaining : '0);
+  always_comb begin
+    case (state)
+      ST_PASS:  take_limit = pass_remaining;
+      ST_FENCE: take_limit = overflow ? '0 : next_remaining;
+      ST_SCAN:  take_limit = scan_remaining;
+      default:  take_limit = '0;
+    endcase
+  end
 
   cq_grow_datapath #(
       .EVENT_DEPTH   (EVENT_DEPTH),
@@ -136,49 +177,58 @@ module cq_grow
       .EVENT_COUNT_W (EventCountWidth),
       .TALLY_W       (TallyWidth)
   ) u_datapath (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .decode_begin    (decode_begin),
-      .loading         (state == ST_LOAD),
-      .scan            (state == ST_SCAN),
-      .link_phase      ((state == ST_UNION) || (state == ST_SCAN)),
-      .take_limit      (take_limit),
-      .step            (step),
-      .scrub_enable    (scrub_enable),
-      .scan_credit     (scan_credit),
-      .lane_load_valid (lane_load_valid),
-      .lane_load_ready (lane_load_ready),
-      .load_push       (load_push),
-      .load_vertex     (defect_if.vertex),
-      .uf_valid        (uf_if.lane_valid),
-      .uf_ready        (uf_if.lane_ready),
-      .uf_req          (uf_if.lane_req),
-      .uf_rsp_valid    (uf_if.lane_rsp_valid),
-      .uf_rsp          (uf_if.lane_rsp),
-      .query_valid     (graph_if.lane_valid),
-      .query_vertex    (graph_if.lane_vertex),
-      .graph_rsp_valid (graph_if.lane_rsp_valid),
-      .graph_edges     (graph_if.lane_edges),
-      .lookup_valid    (edge_if.req_valid && edge_if.req_ready),
-      .lookup_present  (edge_if.req_present),
-      .lookup_addr     (edge_if.req_addr),
-      .lookup_rsp_valid(edge_if.rsp_valid),
-      .lookup_rsp_full (edge_if.rsp_full),
-      .sweep_done      (sweep_done),
-      .lap_ok          (lap_ok),
-      .scrub_idle      (scrub_idle),
-      .boundary_count  (boundary_count),
-      .event_count     (event_count),
-      .pop_tally       (pop_tally),
-      .vertex_out_fire (vertex_out_fire),
-      .out_tally       (out_tally),
-      .event_push_valid(event_push_valid),
-      .event_push_ready(event_push_ready),
-      .lane_delta_valid(lane_delta_valid),
-      .lane_delta      (lane_delta),
-      .pipeline_empty  (pipeline_empty),
-      .requests_done   (requests_done),
-      .links_idle      (links_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .decode_begin     (decode_begin),
+      .loading          (state == ST_LOAD),
+      .scan             (state == ST_SCAN),
+      .link_enable      ((state == ST_PASS) || (state == ST_FENCE) || (state == ST_SCAN)),
+      .dispatch_enable  (dispatch_enable),
+      .drain            (state == ST_DRAIN),
+      .survivor_hold    (tail),
+      .take_limit       (take_limit),
+      .step             (step),
+      .find_pass        (find_pass),
+      .link_pass        (pass),
+      .scrub_enable     (scrub_enable),
+      .token_enable     (token_enable),
+      .lane_load_valid  (lane_load_valid),
+      .lane_load_ready  (lane_load_ready),
+      .load_push        (load_push),
+      .load_vertex      (defect_if.vertex),
+      .uf_valid         (uf_if.lane_valid),
+      .uf_ready         (uf_if.lane_ready),
+      .uf_req           (uf_if.lane_req),
+      .uf_rsp_valid     (uf_if.lane_rsp_valid),
+      .uf_rsp           (uf_if.lane_rsp),
+      .query_valid      (graph_if.lane_valid),
+      .query_vertex     (graph_if.lane_vertex),
+      .graph_rsp_valid  (graph_if.lane_rsp_valid),
+      .graph_edges      (graph_if.lane_edges),
+      .lookup_valid     (edge_if.req_valid && edge_if.req_ready),
+      .lookup_present   (edge_if.req_present),
+      .lookup_addr      (edge_if.req_addr),
+      .lookup_rsp_valid (edge_if.rsp_valid),
+      .lookup_rsp_full  (edge_if.rsp_full),
+      .sweep_done       (sweep_done),
+      .lap_ok           (lap_ok),
+      .scrub_idle       (scrub_idle),
+      .boundary_count   (boundary_count),
+      .event_count      (event_count),
+      .pop_tally        (pop_tally),
+      .push_tally       (push_tally),
+      .survivor_push    (survivor_push),
+      .event_push_valid (event_push_valid),
+      .event_push_ready (event_push_ready),
+      .lane_delta_valid (lane_delta_valid),
+      .lane_delta       (lane_delta),
+      .lane_joined_valid(lane_joined_valid),
+      .lanes_empty      (lanes_empty),
+      .dispatch_empty   (dispatch_empty),
+      .links_idle       (links_idle),
+      .links_answered   (links_answered),
+      .requests_done    (requests_done),
+      .join_empty       (join_empty)
   );
 
   assign edge_if.steps = step;
@@ -190,29 +240,36 @@ module cq_grow
 
   logic init_ready;
 
-  // The scrub may not race a growth write, so it pauses for every pass. It
-  // keeps running before a decode only while the lap still has to finish.
+  // The scrub may not race a growth write, so it pauses while tokens can
+  // reach the table. It keeps running before a decode only while the lap
+  // still has to finish.
   assign init_ready = uf_if.init_done && lap_ok && scrub_idle;
   assign decode_begin = (state == ST_START) && init_ready;
-  assign scrub_enable = (state == ST_IDLE) || (state == ST_LOAD) || (state == ST_CHECK)
-      || (state == ST_UNION) || (state == ST_SCAN) || ((state == ST_START) && !lap_ok);
+  assign scrub_enable = (state == ST_IDLE) || (state == ST_LOAD) || (state == ST_DRAIN)
+      || ((state == ST_START) && !lap_ok);
 
   // Recovery events cannot be dropped, so the scan waits for queue room
   assign scan_credit = (state != ST_SCAN)
       || ((EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(ScanReserve)
           <= (EventCountWidth + 1)'(EVENT_DEPTH));
 
+  // A token of the next pass must see the step count of its own step
+  assign token_enable = scan_credit && !union_tail && (state != ST_DRAIN);
+
   assign edge_if.req_ready = (state == ST_IDLE);
 
   // ===========================================================================
-  // Phase control
+  // Step control
   // ===========================================================================
 
-  logic          pass_begin;
-  vertex_count_t delta_sum;
+  localparam logic [STEP_W-1:0] StepIncrement = STEP_W'(1);
 
-  assign pass_begin = (state == ST_CHECK) && requests_done && (active_count != '0)
-      && (boundary_count != '0);
+  logic [STEP_W-1:0] step_increment;
+  vertex_count_t     delta_sum;
+  vertex_count_t     active_next;
+  logic              pushed_now;
+
+  assign step_increment = StepIncrement;
 
   // Deltas are sign-extended by hand, because an element of a packed array
   // is unsigned
@@ -225,6 +282,13 @@ module cq_grow
     end
   end
 
+  assign active_next = active_count + delta_sum;
+
+  // A joined vertex counts for its step at the response, so the end of
+  // growth is known in the cycle of the last response
+  assign pushed_now = load_push || survivor_push || (lane_joined_valid != '0);
+  assign growth_ends = last_response && ((active_next == '0) || !(step_pushed || pushed_now));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state          <= ST_SWEEP;
@@ -232,30 +296,62 @@ module cq_grow
       decode_start_q <= 1'b0;
       done_q         <= 1'b0;
       step           <= '0;
+      pass           <= '0;
       active_count   <= '0;
       pass_remaining <= '0;
-      survivors      <= '0;
+      next_remaining <= '0;
       scan_remaining <= '0;
+      union_tail     <= 1'b0;
+      join_tail      <= 1'b0;
+      step_pushed    <= 1'b0;
       overflow       <= 1'b0;
       load_lane      <= '0;
     end else begin
       decode_start_q <= 1'b0;
       done_q         <= 1'b0;
 
-      active_count   <= active_count + delta_sum;
+      active_count   <= active_next;
       if (load_push) load_lane <= load_lane + 1'b1;
-      if (state == ST_PASS) begin
+
+      // take limits
+      if (tail) begin
+        pass_remaining <= pass_remaining - vertex_count_t'(pop_tally)
+            + vertex_count_t'(push_tally);
+      end else if (state == ST_PASS) begin
         pass_remaining <= pass_remaining - vertex_count_t'(pop_tally);
+      end
+      if (!tail) begin
+        if (fence_open) begin
+          pass_remaining <= next_remaining - vertex_count_t'(pop_tally)
+              + vertex_count_t'(push_tally);
+          next_remaining <= '0;
+        end else if (scan_start) begin
+          scan_remaining <= next_remaining;
+          next_remaining <= vertex_count_t'(push_tally);
+        end else if (state == ST_FENCE) begin
+          next_remaining <= next_remaining - vertex_count_t'(pop_tally)
+              + vertex_count_t'(push_tally);
+        end else begin
+          next_remaining <= next_remaining + vertex_count_t'(push_tally);
+        end
       end
       if (state == ST_SCAN) begin
         scan_remaining <= scan_remaining - vertex_count_t'(pop_tally);
       end
-      if ((state == ST_PASS) && vertex_out_fire) begin
-        survivors <= survivors + vertex_count_t'(out_tally);
+
+      // step tail
+      if (pushed_now) step_pushed <= 1'b1;
+      if (last_response) begin
+        union_tail  <= 1'b0;
+        step_pushed <= 1'b0;
+        if (!growth_ends) begin
+          step      <= step + step_increment;
+          join_tail <= 1'b1;
+        end
       end
-      if ((state == ST_PASS) && event_push_valid && !event_push_ready) begin
-        overflow <= 1'b1;
-      end
+      if (join_tail && join_empty) join_tail <= 1'b0;
+
+      if (event_push_valid && !event_push_ready) overflow <= 1'b1;
 
       case (state)
         ST_SWEEP: begin
@@ -273,47 +369,53 @@ module cq_grow
           if (init_ready) begin
             decode_start_q <= 1'b1;
             step           <= '0;
+            pass           <= '0;
             active_count   <= '0;
+            pass_remaining <= '0;
+            next_remaining <= '0;
+            union_tail     <= 1'b0;
+            join_tail      <= 1'b0;
+            step_pushed    <= 1'b0;
+            overflow       <= 1'b0;
             load_lane      <= '0;
             state          <= ST_LOAD;
           end
         end
 
         ST_LOAD: begin
-          if (defect_if.valid && defect_if.ready && defect_if.last) state <= ST_CHECK;
-        end
-
-        ST_CHECK: begin
-          if (pass_begin) begin
-            step           <= step + 1'b1;
-            pass_remaining <= boundary_count;
-            survivors      <= '0;
-            overflow       <= 1'b0;
-            state          <= ST_PASS;
-          end else if (requests_done) begin
-            done_q <= 1'b1;
-            state  <= ST_DONE;
-          end
+          if (defect_if.valid && defect_if.ready && defect_if.last) state <= ST_FENCE;
         end
 
         ST_PASS: begin
-          if ((pass_remaining == '0) && pipeline_empty) state <= ST_UNION;
+          if (growth_ends) begin
+            state <= ST_DRAIN;
+          end else if (!tail && (pass_remaining == '0)) begin
+            state <= ST_FENCE;
+          end
         end
 
-        ST_UNION: begin
-          if ((event_count == '0) && links_idle) begin
-            if (overflow) begin
-              overflow       <= 1'b0;
-              scan_remaining <= survivors;
-              state          <= ST_SCAN;
-            end else begin
-              state <= ST_CHECK;
-            end
+        ST_FENCE: begin
+          if (fence_open) begin
+            pass       <= pass + 1'b1;
+            union_tail <= 1'b1;
+            state      <= ST_PASS;
+          end else if (scan_start) begin
+            state <= ST_SCAN;
           end
         end
 
         ST_SCAN: begin
-          if ((scan_remaining == '0) && pipeline_empty) state <= ST_UNION;
+          if (scan_end) begin
+            overflow <= 1'b0;
+            state    <= ST_FENCE;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (requests_done && lanes_empty && dispatch_empty) begin
+            done_q <= 1'b1;
+            state  <= ST_DONE;
+          end
         end
 
         ST_DONE: begin

@@ -9,6 +9,7 @@ module cq_grow_collect #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     // a group handed to lanes, one item per set bit
     input  logic             group_valid,
@@ -40,6 +41,7 @@ module cq_grow_collect #(
   count_t [LANES-1:0]          outstanding;
   logic                        out_fire;
   logic                        group_pop_ready;
+  logic                        live_n;
 
   // Credits bound every FIFO below, so their push_ready and counts are only
   // watched by the checker
@@ -50,6 +52,10 @@ module cq_grow_collect #(
   count_t [LANES-1:0]          result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Groups whose items will never come are dropped by holding the FIFOs in
+  // reset
+  assign live_n = rst_n && !clear;
+
   // ===========================================================================
   // Group order
   // ===========================================================================
@@ -59,7 +65,7 @@ module cq_grow_collect #(
       .DEPTH(DEPTH)
   ) u_group (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (live_n),
       .push_valid(group_valid),
       .push_ready(group_push_ready),
       .push_data (group_lanes),
@@ -79,7 +85,7 @@ module cq_grow_collect #(
         .DEPTH(DEPTH)
     ) u_result (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (live_n),
         .push_valid(item_valid[lane]),
         .push_ready(result_push_ready[lane]),
         .push_data ({item_push[lane], item_data[lane]}),
@@ -94,7 +100,7 @@ module cq_grow_collect #(
     assign lane_room[lane] = (outstanding[lane] != count_t'(DEPTH));
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!live_n) begin
         outstanding[lane] <= '0;
       end else begin
         outstanding[lane] <= outstanding[lane] + count_t'(group_valid && group_lanes[lane])

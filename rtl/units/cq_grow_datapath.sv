@@ -18,11 +18,16 @@ module cq_grow_datapath
     input logic                      decode_begin,
     input logic                      loading,
     input logic                      scan,
-    input logic                      link_phase,
+    input logic                      link_enable,
+    input logic                      dispatch_enable,
+    input logic                      drain,
+    input logic                      survivor_hold,
     input logic [VERTEX_COUNT_W-1:0] take_limit,
     input logic [        STEP_W-1:0] step,
+    input logic [        PASS_W-1:0] find_pass,
+    input logic [        PASS_W-1:0] link_pass,
     input logic                      scrub_enable,
-    input logic                      scan_credit,
+    input logic                      token_enable,
 
     // defect load
     input  logic       [GROW_LANES-1:0] lane_load_valid,
@@ -59,15 +64,19 @@ module cq_grow_datapath
     output logic [VERTEX_COUNT_W-1:0]      boundary_count,
     output logic [ EVENT_COUNT_W-1:0]      event_count,
     output logic [       TALLY_W-1:0]      pop_tally,
-    output logic                           vertex_out_fire,
-    output logic [       TALLY_W-1:0]      out_tally,
+    output logic [       TALLY_W-1:0]      push_tally,
+    output logic                           survivor_push,
     output logic                           event_push_valid,
     output logic                           event_push_ready,
     output logic [    GROW_LANES-1:0]      lane_delta_valid,
     output logic [    GROW_LANES-1:0][2:0] lane_delta,
-    output logic                           pipeline_empty,
+    output logic [    GROW_LANES-1:0]      lane_joined_valid,
+    output logic                           lanes_empty,
+    output logic                           dispatch_empty,
+    output logic                           links_idle,
+    output logic                           links_answered,
     output logic                           requests_done,
-    output logic                           links_idle
+    output logic                           join_empty
 );
 
   // ===========================================================================
@@ -114,7 +123,7 @@ module cq_grow_datapath
   logic             [GROW_LANES-1:0]               lane_link_valid;
   logic             [GROW_LANES-1:0]               lane_link_ready;
   logic             [GROW_LANES-1:0]               lane_link_done;
-  logic             [GROW_LANES-1:0]               lane_joined_valid;
+  logic             [GROW_LANES-1:0]               lane_links_answered;
   cq_vertex_t       [GROW_LANES-1:0]               lane_joined_vertex;
   logic             [GROW_LANES-1:0]               lane_front_idle;
   logic             [GROW_LANES-1:0]               lane_requests_idle;
@@ -175,16 +184,16 @@ module cq_grow_datapath
   logic                           sorted_free;
   logic                           popped_room;
 
-  // The buffers below are bounded by their own push_ready, and their counts
-  // are only watched by the checker
+  // The popped buffer is bounded by its own push_ready, and its count is
+  // only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [           1:0] popped_count;
-  logic          [           1:0] linking_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [           1:0] linking_count;
 
   assign dispatch_ok   = ((lane_pop_ready & vertex_room & sorted.lanes) == sorted.lanes);
-  assign dispatch_fire = sorted.valid && dispatch_ok;
-  assign sorted_free   = !sorted.valid || dispatch_fire;
+  assign dispatch_fire = sorted.valid && dispatch_ok && dispatch_enable && !drain;
+  assign sorted_free   = !sorted.valid || dispatch_fire || drain;
 
   always_comb begin
     for (int lane = 0; lane < GROW_LANES; lane++) begin
@@ -237,6 +246,8 @@ module cq_grow_datapath
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sorted.valid <= 1'b0;
+    end else if (drain) begin
+      sorted.valid <= 1'b0;
     end else if (sorted_free) begin
       sorted.valid <= popped.valid;
     end
@@ -259,10 +270,20 @@ module cq_grow_datapath
   logic         [GROW_LANES-1:0] join_room;
   logic                          link_fire;
   logic                          linking_room;
+  logic                          bypass;
+  logic         [GROW_LANES-1:0] linking_push_lanes;
+  event_t       [GROW_LANES-1:0] linking_push_data;
 
   assign link_fire = linking.valid
       && ((lane_link_ready & join_room & linking.lanes) == linking.lanes);
-  assign event_pop_ready = (link_phase && linking_room) ? event_pop_valid : '0;
+  assign event_pop_ready = (link_enable && linking_room) ? event_pop_valid : '0;
+
+  // A group that finds the store and the linking buffer empty skips the
+  // store, which saves its two-cycle read
+  assign bypass = link_enable && (result_event != '0) && (event_count == '0)
+      && (linking_count == '0);
+  assign linking_push_lanes = bypass ? result_event : event_pop_ready;
+  assign linking_push_data  = bypass ? event_push_data : event_pop_data;
 
   cq_fifo #(
       .WIDTH(LinkWidth),
@@ -270,9 +291,9 @@ module cq_grow_datapath
   ) u_linking (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(event_pop_ready != '0),
+      .push_valid(linking_push_lanes != '0),
       .push_ready(linking_room),
-      .push_data ({event_pop_ready, event_pop_data}),
+      .push_data ({linking_push_lanes, linking_push_data}),
       .pop_valid (linking.valid),
       .pop_ready (link_fire),
       .pop_data  ({linking.lanes, linking.events}),
@@ -290,6 +311,9 @@ module cq_grow_datapath
         .clk            (clk),
         .rst_n          (rst_n),
         .scan           (scan),
+        .flush          (drain),
+        .find_pass      (find_pass),
+        .link_pass      (link_pass),
         .load_valid     (lane_load_valid[lane]),
         .load_vertex    (load_vertex),
         .load_ready     (lane_load_ready[lane]),
@@ -303,6 +327,7 @@ module cq_grow_datapath
         .link_index     (linking.events[lane].index),
         .link_ready     (lane_link_ready[lane]),
         .link_done      (lane_link_done[lane]),
+        .links_answered (lane_links_answered[lane]),
         .uf_valid       (uf_valid[lane]),
         .uf_ready       (uf_ready[lane]),
         .uf_req         (uf_req[lane]),
@@ -350,7 +375,7 @@ module cq_grow_datapath
       .scrub_enable    (scrub_enable),
       .scrub_idle      (scrub_idle),
       .step            (step),
-      .token_enable    (scan_credit),
+      .token_enable    (token_enable),
       .token_scan      (scan),
       .token_valid     (token_valid),
       .token_ready     (token_ready),
@@ -394,7 +419,6 @@ module cq_grow_datapath
   logic       [GROW_LANES-1:0] join_out_push;
   cq_vertex_t [GROW_LANES-1:0] join_out_data;
   logic                        join_out_ready;
-  logic                        join_empty;
 
   cq_grow_collect #(
       .WIDTH($bits(cq_vertex_t)),
@@ -403,6 +427,7 @@ module cq_grow_datapath
   ) u_vertex_collect (
       .clk        (clk),
       .rst_n      (rst_n),
+      .clear      (drain),
       .group_valid(dispatch_fire),
       .group_lanes(sorted.lanes),
       .lane_room  (vertex_room),
@@ -423,6 +448,7 @@ module cq_grow_datapath
   ) u_join_collect (
       .clk        (clk),
       .rst_n      (rst_n),
+      .clear      (1'b0),
       .group_valid(link_fire),
       .group_lanes(linking.lanes),
       .lane_room  (join_room),
@@ -440,14 +466,20 @@ module cq_grow_datapath
   // Boundary FIFO
   // ===========================================================================
 
-  // Survivors go before joined members when both are waiting
+  // Survivors go before joined members when both are waiting. Survivors of
+  // the next pass are held until the joined vertices of the step before are
+  // in, so each step keeps its vertices ahead of the next.
+  logic survivor_ready;
+
+  assign survivor_ready = vertex_out_valid && !survivor_hold;
+
   always_comb begin
     boundary_push_valid = '0;
     boundary_push_data  = '0;
     if (loading) begin
       boundary_push_valid[0] = load_push;
       boundary_push_data[0]  = load_vertex;
-    end else if (vertex_out_valid) begin
+    end else if (survivor_ready) begin
       boundary_push_valid = vertex_out_push;
       boundary_push_data  = vertex_out_data;
     end else if (join_out_valid) begin
@@ -456,8 +488,8 @@ module cq_grow_datapath
     end
   end
 
-  assign vertex_out_ready = !loading && boundary_push_ready;
-  assign join_out_ready   = !loading && !vertex_out_valid && boundary_push_ready;
+  assign vertex_out_ready = !loading && !survivor_hold && boundary_push_ready;
+  assign join_out_ready   = !loading && !survivor_ready && boundary_push_ready;
 
   cq_grow_wide_queue #(
       .WIDTH($bits(cq_vertex_t)),
@@ -491,8 +523,8 @@ module cq_grow_datapath
     end
   end
 
-  assign event_push_lanes = result_event;
-  assign event_push_valid = |result_event;
+  assign event_push_lanes = bypass ? '0 : result_event;
+  assign event_push_valid = |event_push_lanes;
 
   cq_grow_wide_queue #(
       .WIDTH($bits(event_t)),
@@ -515,11 +547,12 @@ module cq_grow_datapath
   // Progress
   // ===========================================================================
 
-  assign pipeline_empty = !popped.valid && !sorted.valid && (&lane_front_idle) && !support_busy
-      && vertex_empty;
+  assign lanes_empty = (&lane_front_idle) && !support_busy && vertex_empty;
+  assign dispatch_empty = !popped.valid && !sorted.valid;
   assign requests_done = (&lane_requests_idle) && join_empty && !linking.valid;
   assign links_idle = !linking.valid && !(|lane_request_held);
-  assign vertex_out_fire = vertex_out_valid && vertex_out_ready;
-  assign out_tally = tally(vertex_out_push);
+  assign links_answered = &lane_links_answered;
+  assign push_tally = boundary_push_ready ? tally(boundary_push_valid) : '0;
+  assign survivor_push = survivor_ready && vertex_out_ready && (vertex_out_push != '0);
 
 endmodule

@@ -9,6 +9,11 @@ module cq_grow_lane
     input logic clk,
     input logic rst_n,
     input logic scan,
+    input logic flush,
+
+    // pass numbers carried by the requests
+    input logic [PASS_W-1:0] find_pass,
+    input logic [PASS_W-1:0] link_pass,
 
     // defect load
     input  logic       load_valid,
@@ -28,6 +33,7 @@ module cq_grow_lane
     input  cq_local_edge_e link_index,
     output logic           link_ready,
     output logic           link_done,
+    output logic           links_answered,
 
     // root table port
     output logic       uf_valid,
@@ -131,13 +137,15 @@ module cq_grow_lane
 
   assign req_free = !req_valid_q || uf_ready;
 
-  // A popped vertex needs a ring slot that its find answer can always take
+  // A popped vertex needs a ring slot that its find answer can always take.
+  // A link goes before a popped vertex, because a held link lets the fusion
+  // store fill while a held vertex only delays one find.
   assign load_ready = req_free && request_push_ready;
   assign pop_ready = scan ? (ring_count != ring_count_t'(RingDepth))
-      : (req_free && request_push_ready && !load_valid
+      : (req_free && request_push_ready && !load_valid && !link_valid
          && ((RingCountWidth + 1)'(finds_in_flight) + (RingCountWidth + 1)'(ring_count)
              < (RingCountWidth + 1)'(RingDepth)));
-  assign link_ready = req_free && request_push_ready && !load_valid && !(pop_valid && !scan);
+  assign link_ready = req_free && request_push_ready && !load_valid;
 
   assign find_pop = pop_valid && pop_ready && !scan;
   assign scan_pop = pop_valid && pop_ready && scan;
@@ -156,6 +164,7 @@ module cq_grow_lane
       req_load                 = 1'b1;
       req_next.op              = UF_FIND;
       req_next.a               = pop_vertex;
+      req_next.pass            = find_pass;
       request_push_data.op     = UF_FIND;
       request_push_data.vertex = pop_vertex;
     end else if (link_take) begin
@@ -164,6 +173,7 @@ module cq_grow_lane
       req_next.a               = link_a;
       req_next.b               = link_b;
       req_next.edge_index      = link_index;
+      req_next.pass            = link_pass;
       request_push_data.op     = req_next.op;
       request_push_data.vertex = link_b;
     end
@@ -205,9 +215,11 @@ module cq_grow_lane
   // Responses
   // ===========================================================================
 
-  logic rsp_find;
-  logic rsp_link;
-  logic rsp_active;
+  logic        rsp_find;
+  logic        rsp_link;
+  logic        rsp_active;
+  logic        rsp_other;
+  ring_count_t links_open;
 
   assign rsp_find = uf_rsp_valid && (request_pop_data.op == UF_FIND);
   assign rsp_link   = uf_rsp_valid
@@ -219,6 +231,20 @@ module cq_grow_lane
   assign joined_valid = uf_rsp_valid && (request_pop_data.op == UF_UNION) && uf_rsp.joined;
   assign joined_vertex = request_pop_data.vertex;
   assign link_done = rsp_link;
+
+  // Defects, unions and boundaries still to be answered. The step tail ends
+  // in the cycle that answers the last of them.
+  assign rsp_other = uf_rsp_valid && (request_pop_data.op != UF_FIND);
+  assign links_answered = (links_open == ring_count_t'(rsp_other));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      links_open <= '0;
+    end else begin
+      links_open <= links_open + ring_count_t'(req_free && req_load && (req_next.op != UF_FIND))
+          - ring_count_t'(rsp_other);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,13 +278,15 @@ module cq_grow_lane
   cq_vertex_t                       query_vertex_q;
   logic        [PendCountWidth-1:0] pend_count;
 
-  assign ring_push = scan_pop || rsp_find;
+  // A flush drops the finds of a pass that will not run
+  assign ring_push = (scan_pop || rsp_find) && !flush;
   assign ring_push_vertex = scan_pop ? pop_vertex : request_pop_data.vertex;
   assign ring_push_active = scan_pop || rsp_active;
 
   assign graph_credit = ((PendCountWidth + 1)'(pend_count) + graph_in_flight
       < (PendCountWidth + 1)'(PendDepth));
-  assign query_step = (ring_considered != ring_count) && (!ring_active[ring_query] || graph_credit);
+  assign query_step = !flush && (ring_considered != ring_count)
+      && (!ring_active[ring_query] || graph_credit);
   assign query_issue = query_step && ring_active[ring_query];
 
   always_ff @(posedge clk) begin
@@ -276,6 +304,12 @@ module cq_grow_lane
       if (ring_pop) ring_head <= ring_head + 1'b1;
       ring_count <= ring_count + ring_count_t'(ring_push) - ring_count_t'(ring_pop);
       ring_considered <= ring_considered + ring_count_t'(query_step) - ring_count_t'(ring_pop);
+      if (flush) begin
+        ring_head       <= ring_tail;
+        ring_query      <= ring_tail;
+        ring_count      <= '0;
+        ring_considered <= '0;
+      end
       query_valid_q <= query_issue;
       graph_in_flight <= graph_in_flight + (PendCountWidth + 1)'(query_issue)
           - (PendCountWidth + 1)'(graph_rsp_valid);
@@ -378,7 +412,7 @@ module cq_grow_lane
   assign head_active  = ring_active[ring_head];
 
   // An inactive vertex is one token that only sends it back to the FIFO
-  assign token_valid  = (ring_considered != '0) && (!head_active || pend_pop_valid);
+  assign token_valid  = !flush && (ring_considered != '0) && (!head_active || pend_pop_valid);
   assign token_fire   = token_valid && token_ready;
   assign token_read   = head_active && (remaining != '0);
   assign token_last   = !head_active || ((remaining & ~pick) == '0);
@@ -404,10 +438,12 @@ module cq_grow_lane
   assign token_neighbor = token_edge.neighbor;
 
   assign ring_pop       = token_fire && token_last;
-  assign pend_pop_ready = ring_pop && head_active;
+  assign pend_pop_ready = flush ? pend_pop_valid : (ring_pop && head_active);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      emitted <= '0;
+    end else if (flush) begin
       emitted <= '0;
     end else if (token_fire) begin
       emitted <= token_last ? '0 : (emitted | pick);

@@ -38,9 +38,9 @@ bind cq_grow engine_state_code #(
     .in_state({
       state == ST_DONE,
       state == ST_SCAN,
-      state == ST_UNION,
+      state == ST_FENCE,
       state == ST_PASS,
-      state == ST_CHECK,
+      state == ST_DRAIN,
       state == ST_LOAD,
       state == ST_START,
       state == ST_IDLE,

@@ -812,9 +812,9 @@ constexpr int GROW_SWEEP = 0;
 constexpr int GROW_IDLE  = 1;
 constexpr int GROW_START = 2;
 constexpr int GROW_LOAD  = 3;
-constexpr int GROW_CHECK = 4;
+constexpr int GROW_DRAIN = 4;
 constexpr int GROW_PASS  = 5;
-constexpr int GROW_UNION = 6;
+constexpr int GROW_FENCE = 6;
 constexpr int GROW_SCAN  = 7;
 constexpr int GROW_DONE  = 8;
 constexpr int PEEL_RUN   = 2;
@@ -985,11 +985,11 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
       if (!decode.grown) decode.start++;
       break;
     case GROW_LOAD: decode.load++; break;
-    case GROW_CHECK:
+    case GROW_DRAIN:
       if (decode.steps.empty()) {
         decode.first_check++;
       } else {
-        // the last unions of a step commit while the check waits for them
+        // the last responses of growth return while the drain waits for them
         StepCycles& step = decode.steps.back();
         step.check++;
         if (uf_commits > 0) step.check_commit++;
@@ -999,14 +999,18 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
       }
       break;
     case GROW_PASS: {
-      if (decode.last_state == GROW_CHECK) decode.steps.emplace_back();
+      if (decode.last_state == GROW_FENCE) decode.steps.emplace_back();
       StepCycles& step = decode.steps.back();
       if (pass_issuing) step.issue++;
       else step.drain++;
       step.fills += static_cast<uint64_t>(fills);
       break;
     }
-    case GROW_UNION: {
+    case GROW_FENCE: {
+      if (decode.steps.empty()) {
+        decode.first_check++;
+        break;
+      }
       StepCycles& step = decode.steps.back();
       if (uf_commits > 0) step.union_commit++;
       else if (uf_head_valid && !uf_head_ready) step.union_wait++;
@@ -1041,7 +1045,7 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
         table.busy_commits += static_cast<uint64_t>(uf_commits);
       }
     }
-    if (grow_state == GROW_UNION || (grow_state == GROW_CHECK && !decode.steps.empty())) {
+    if (grow_state == GROW_FENCE || (grow_state == GROW_DRAIN && !decode.steps.empty())) {
       table.union_cycles++;
       table.union_commits += static_cast<uint64_t>(uf_commits);
       table.union_worst = std::max(table.union_worst, uf_count);

@@ -269,7 +269,7 @@ module engine_wrap
         if (grow_state == GrowStatePass) pass_cycles[g] <= pass_cycles[g] + 1;
         if (reads != '0) token_cycles[g] <= token_cycles[g] + 1;
         edge_updates[g] <= edge_updates[g] + longint'($countones(granted));
-        if (g_engine[g].u_grow.scan_credit) begin
+        if (g_engine[g].u_grow.token_enable) begin
           bank_waits[g] <= bank_waits[g] + longint'($countones(reads & ~granted));
         end
       end
@@ -290,7 +290,7 @@ module engine_wrap
           "  support: sweep %0d cycles, %0d edge updates, %.2f per pass cycle, %.2f per cycle with a read, %0d bank waits",
           sweep_cycles[0], updates, real'(updates) / real'(passes),
           real'(updates) / real'(reading), waits);
-      $display("  grow phases: load %0d, check %0d, pass %0d, union %0d, scan %0d cycles",
+      $display("  grow phases: load %0d, drain %0d, pass %0d, fence %0d, scan %0d cycles",
                phase_cycles[0][3] + phase_cycles[1][3], phase_cycles[0][4] + phase_cycles[1][4],
                phase_cycles[0][5] + phase_cycles[1][5], phase_cycles[0][6] + phase_cycles[1][6],
                phase_cycles[0][7] + phase_cycles[1][7]);
