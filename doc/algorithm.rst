@@ -214,9 +214,10 @@ depends on them, and the reference model need not follow them.
 
 - The boundary FIFO of a graph holds the vertices that still have an edge
   that is not full. It is loaded with the defects in ascending order. A pass
-  pops up to four vertices per cycle. The vertices that remain are pushed
-  back in pop order, and the vertices that joined a cluster in that step
-  follow in the order of their fusion events.
+  pops up to four vertices per cycle. Survivors and joined vertices of a
+  step are pushed in the order they leave their collectors, survivors first
+  within a cycle, and the vertices of step ``s`` go ahead of those of step
+  ``s+1``.
 - Vertices popped in the same cycle go to the lanes in ascending address,
   lane 0 taking the lowest, and pop order within that cycle is lane order.
 - Support updates that fall on one bank of the support table in the same
@@ -229,9 +230,10 @@ depends on them, and the reference model need not follow them.
   half-step records a fusion event.
 - Fusion events enter the fusion store in the cycle their edge becomes
   full, lanes in ascending order. The events of one cycle are stored
-  together or dropped together. After a drop, a recovery scan of the
-  remaining vertices records again every edge that became full in the step.
-  During the scan, remaining vertices are pushed back ahead of joined
+  together or dropped together. After a drop, a recovery scan takes every
+  vertex pushed in the step before the scan starts, joined vertices
+  included, and records again every edge of them that became full in the
+  step. During the scan, remaining vertices are pushed back ahead of joined
   vertices that wait in the same cycle.
 - A union links the root of the smaller cluster under the larger one. On
   equal sizes the lower root stays the root.

@@ -245,11 +245,12 @@ the entries commit in table order. Defect, union and boundary requests
 commit one per cycle at the head of the table, as the commit stage is the
 only writer of roots and new members. A find at the head commits together
 with the finds behind it, up to one per port, as long as each of them has
-reached its root, because a group of finds writes nothing. ``cq_grow`` keeps
-the kinds apart (defects while loading, finds in a pass, unions and boundary
-requests in the union phase, finds only on the peel port), so up to five
-finds are accepted in one cycle and unions commit one per cycle. A mix of kinds gives the same
-responses at a lower rate. On an idle table a find answers 7 cycles after it
+reached its root, because a group of finds writes nothing. ``cq_grow`` sends
+defects while loading and mixes the finds of a pass with the unions and
+boundary requests of its step (section 6.2.1), while the peel port sends
+finds only. Up to five finds are accepted in one cycle and unions commit one
+per cycle, and a union at the head holds the finds behind it until it
+commits. On an idle table a find answers 7 cycles after it
 is accepted when it names a root, and 4 cycles more for every link it
 follows. A request that has to wait for a walker answers later by the
 cycles it waits after its first offer.
@@ -485,16 +486,17 @@ port and graph query port and sends at most one edge token per cycle to the
 support table. The boundary FIFO hands out up to four vertices per cycle.
 Every popped group is sorted, so lane 0 takes the lowest address, and a
 group is handed over only when every lane it needs can take its vertex.
-The defect load deals defects to the lanes in turn, and the union phase
-hands out up to four fusion events per cycle in store order. Collectors put
+The defect load deals defects to the lanes in turn, and fusion events leave
+the store while the pass runs, up to four per cycle in store order. A lane
+takes a fusion event before a popped vertex. Collectors put
 the survivors of each group and the joined members of each event group back
 into that order before they re-enter the boundary FIFO. The fusion store
 takes the events of one cycle together, in lane order, or drops them
 together and flags the pass for the recovery scan.
 
-``cq_grow`` itself holds the step control. Its state machine, the step
-number, the active, survivor and remaining counts and the overflow flag
-decide what the lanes do in each phase. ``cq_grow_datapath`` contains the
+``cq_grow`` itself holds the step control. Its state machine, the step and
+pass numbers, the active count, the take limits, the tail flags and the
+overflow flag decide what the lanes do in each phase. ``cq_grow_datapath`` contains the
 lanes, the dispatch of vertex and event groups, the support table, the
 collectors, the boundary FIFO and the fusion store, and reports counts and
 idle flags back to the step control. The modules of ``cq_grow`` are listed
@@ -762,8 +764,10 @@ for clearing the words. The units of peeling are listed below.
 -----------------
 
 A decode of one graph runs through the states of ``cq_grow`` listed below.
-A growth step is one pass, one union phase and one check, and growth ends
-in a check that finds no active cluster.
+A growth step is one pass, and the unions of the step commit behind the
+fills of its pass. The next pass starts at the step fence of section 6.2.1.
+Growth ends at the last response of a step that leaves no active cluster or
+has pushed back no vertex.
 
 .. list-table:: Growth states
    :header-rows: 1
@@ -776,16 +780,16 @@ in a check that finds no active cluster.
    * - ``ST_PASS``
      - the boundary FIFO is popped, up to four vertices per cycle. Each
        lane finds the cluster of its vertex and sends the edge tokens of the
-       vertex to the support table. The pass ends when the lanes, the
-       support table and the collectors are empty.
-   * - ``ST_UNION``
-     - fusion events leave the store, up to four per cycle, as union and
-       boundary requests
+       vertex to the support table. Fusion events leave the fusion store as
+       union and boundary requests while the pass runs.
+   * - ``ST_FENCE``
+     - the pass has taken its last vertex. Its tokens, results and links
+       drain, and the first groups of the next pass wait in the dispatch
+       buffers. The first fence follows the load.
    * - ``ST_SCAN``
-     - recovery scan after a fusion store overflow
-   * - ``ST_CHECK``
-     - waits for the last root-table responses and joined members, then
-       starts the next pass or ends growth
+     - recovery scan after a fusion store overflow, unions running beside it
+   * - ``ST_DRAIN``
+     - no pass follows. The last responses return, then ``done``.
 
 6.1 Growth schedule profile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1503,9 +1507,9 @@ pass, no planned change shortens the popping part of a pass.
 6.2 Planned growth and release schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine, which is not yet built.
-The rest of this document describes the built design, and the figures of
-section 6.1 were measured on it. The figures that this section takes from
+This section gives the planned schedule of the engine. The overlapped step
+of section 6.2.1 is built, and the other parts are not yet built. The
+figures of section 6.1 were measured before the rework. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
 were not derived again. In the planned schedule a growth step is one
@@ -1668,28 +1672,40 @@ known. When the active count is zero or no vertex was pushed back in step
 ``s``, growth ends. Pops stop, the vertices taken are dropped, ``G`` keeps its
 value, and ``done`` follows the responses of the finds already accepted.
 Otherwise the step count rises by ``k`` in that cycle. The states of
-``cq_grow`` in the planned schedule are listed below. ``ST_UNION`` and
-``ST_CHECK`` are removed.
+``cq_grow`` are those of section 6, and the registers of its step control
+are listed below.
 
-.. list-table:: Growth states of the planned schedule
+.. list-table:: Step control registers of ``cq_grow``
    :header-rows: 1
-   :widths: 18 82
+   :widths: 22 78
 
-   * - State
-     - Work
-   * - ``ST_LOAD``
-     - defects enter the boundary FIFO and the root table, one per cycle
-   * - ``ST_PASS``
-     - pops, finds and tokens of one pass, and the unions of its step as its
-       fills leave the support table
-   * - ``ST_FENCE``
-     - the pass has taken its last vertex. Its tokens, results and links
-       drain, and the first groups of the next pass wait in the dispatch
-       buffers.
-   * - ``ST_SCAN``
-     - recovery scan after a fusion store overflow, unions running beside it
-   * - ``ST_DRAIN``
-     - no pass follows. The last responses return, then ``done``.
+   * - Register
+     - Content
+   * - ``step``
+     - step count ``G``, raised by ``step_increment`` at the last response
+       of a step that growth continues after
+   * - ``pass``
+     - number of the pass that runs, raised at every fence. Finds carry
+       ``pass`` and, in the cycle the fence opens, ``pass + 1``. Unions and
+       boundary requests carry ``pass``.
+   * - ``pass_remaining``
+     - vertices the running pass still has to take
+   * - ``next_remaining``
+     - vertices pushed for the next pass and not yet pre-popped
+   * - ``scan_remaining``
+     - vertices the recovery scan still has to take
+   * - ``union_tail``
+     - set at the fence until the last response of the step before the
+       pass. Tokens are held while it is set.
+   * - ``join_tail``
+     - set from that response until the joined vertices of the step are
+       pushed. Survivors are held while either tail is set, and every push
+       of a tail counts for the running pass.
+   * - ``overflow``
+     - set by a dropped event group, cleared at the end of the scan
+
+The defect load is handled as step 0. Its fence needs every defect request
+accepted, and its last response is the answer to the last defect request.
 
 The cycles that stay per pass are listed below, from the grant of the last
 token of pass ``s`` in cycle ``T`` to the first token of pass ``s+1``. They

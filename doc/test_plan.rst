@@ -784,7 +784,7 @@ points are listed below.
        room.
    * - ``cover_grow_overflow_recovered``
      - A recovery scan that followed a fusion store overflow ends and growth
-       returns to the union phase.
+       returns to the fence.
    * - ``cover_window_normal``
      - A normal window is streamed to growth.
    * - ``cover_window_final_closure``
@@ -871,6 +871,9 @@ points are listed below.
    * - ``cover_uf_side_refreshed``
      - A side whose walk has ended follows a commit that writes its end
        vertex.
+   * - ``cover_uf_union_in_pass``
+     - A union commits while growth is in ``ST_PASS``, so the pass that made
+       its fusion event is still popping or running finds.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

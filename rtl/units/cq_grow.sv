@@ -73,7 +73,7 @@ module cq_grow
   vertex_count_t              next_remaining;
   vertex_count_t              scan_remaining;
   logic                       union_tail;
-  logic                       join_tail;
+  logic          [       3:0] join_left;
   logic                       step_pushed;
   logic                       overflow;
   lane_t                      load_lane;
@@ -109,7 +109,8 @@ module cq_grow
   logic                                     links_idle;
   logic                                     links_answered;
   logic                                     requests_done;
-  logic                                     join_empty;
+  logic          [                   3:0]      join_groups;
+  logic                                     join_fire;
   vertex_count_t                            take_limit;
   logic                                     dispatch_enable;
   logic          [         PASS_W-1:0]      find_pass;
@@ -139,12 +140,17 @@ module cq_grow
   // ===========================================================================
 
   logic tail;
+  logic join_tail;
   logic fence_open;
   logic scan_start;
   logic scan_end;
   logic last_response;
   logic growth_ends;
 
+  // Joined vertices of the step before the pass still to be pushed. They
+  // leave the join collector first, because no event group of the pass can
+  // reach the lanes before the last response.
+  assign join_tail = (join_left != '0);
   assign tail = union_tail || join_tail;
 
   // The fence waits for the acceptance of the last union, not its commit,
@@ -228,7 +234,8 @@ module cq_grow
       .links_idle       (links_idle),
       .links_answered   (links_answered),
       .requests_done    (requests_done),
-      .join_empty       (join_empty)
+      .join_groups      (join_groups),
+      .join_fire        (join_fire)
   );
 
   assign edge_if.steps = step;
@@ -302,7 +309,7 @@ module cq_grow
       next_remaining <= '0;
       scan_remaining <= '0;
       union_tail     <= 1'b0;
-      join_tail      <= 1'b0;
+      join_left      <= '0;
       step_pushed    <= 1'b0;
       overflow       <= 1'b0;
       load_lane      <= '0;
@@ -341,15 +348,15 @@ module cq_grow
 
       // step tail
       if (pushed_now) step_pushed <= 1'b1;
+      if (join_tail && join_fire) join_left <= join_left - 1'b1;
       if (last_response) begin
         union_tail  <= 1'b0;
         step_pushed <= 1'b0;
         if (!growth_ends) begin
           step      <= step + step_increment;
-          join_tail <= 1'b1;
+          join_left <= join_groups - 4'(join_fire);
         end
       end
-      if (join_tail && join_empty) join_tail <= 1'b0;
 
       if (event_push_valid && !event_push_ready) overflow <= 1'b1;
 
@@ -374,7 +381,7 @@ module cq_grow
             pass_remaining <= '0;
             next_remaining <= '0;
             union_tail     <= 1'b0;
-            join_tail      <= 1'b0;
+            join_left      <= '0;
             step_pushed    <= 1'b0;
             overflow       <= 1'b0;
             load_lane      <= '0;
