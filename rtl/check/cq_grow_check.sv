@@ -434,10 +434,11 @@ module cq_grow_check
 
   assign tail = union_tail || join_tail;
 
+  // A defect can be pushed in the cycle of decode_start
   always_ff @(posedge clk) begin
     if (!rst_n || decode_start) begin
       queued      <= '0;
-      queued_next <= '0;
+      queued_next <= rst_n ? count_t'(push_tally) : '0;
       taken       <= '0;
       taken_next  <= '0;
       scan_range  <= '0;
