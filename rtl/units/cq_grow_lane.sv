@@ -40,7 +40,7 @@ module cq_grow_lane
     input  logic       uf_ready,
     output cq_uf_req_t uf_req,
     input  logic       uf_rsp_valid,
-    // Growth reads only the activity of the root and the delta
+    // Growth reads only the activity, the join flag and the delta
     /* verilator lint_off UNUSEDSIGNAL */
     input  cq_uf_rsp_t uf_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -224,7 +224,7 @@ module cq_grow_lane
   assign rsp_find = uf_rsp_valid && (request_pop_data.op == UF_FIND);
   assign rsp_link   = uf_rsp_valid
       && ((request_pop_data.op == UF_UNION) || (request_pop_data.op == UF_BOUNDARY));
-  assign rsp_active = uf_rsp.member && uf_rsp.root.parity && !uf_rsp.root.boundary;
+  assign rsp_active = uf_rsp.grow_active;
 
   assign delta_valid = uf_rsp_valid;
   assign delta = uf_rsp.active_delta;
