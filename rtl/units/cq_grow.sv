@@ -396,7 +396,7 @@ module cq_grow
         ST_PASS: begin
           if (growth_ends) begin
             state <= ST_DRAIN;
-          end else if (!tail && (pass_remaining == '0)) begin
+          end else if (!tail && (pass_remaining == '0) && dispatch_empty) begin
             state <= ST_FENCE;
           end
         end
