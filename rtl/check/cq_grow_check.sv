@@ -504,7 +504,11 @@ module cq_grow_check
 
   decode_moves :
   assert property (int'(stall_cycles) < StallLimit)
-  else $error("growth made no progress for %0d cycles", StallLimit);
+  else
+    $error(
+        "growth made no progress for %0d cycles (state %0d, pass %0d, step %0d, tails %b%b, overflow %b, lanes empty %b, links idle %b, events %0d, requests %h, boundary %0d, active %0d)",
+        StallLimit, state, pass, step, union_tail, join_tail, overflow, lanes_empty, links_idle,
+        event_count, request_count, boundary_count, active_count);
 
   // Each lane delta is small, and the sum over the lanes keeps the count
   // from running below zero
