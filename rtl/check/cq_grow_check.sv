@@ -412,7 +412,7 @@ module cq_grow_check
 
   // No token of the next pass may see the step count before its rise
   tail_holds_tokens :
-  assert property (union_tail |-> (token_valid & token_ready) == '0)
+  assert property (union_tail || join_tail |-> (token_valid & token_ready) == '0)
   else $error("token granted before the last response of the step");
 
   drain_holds_tokens :

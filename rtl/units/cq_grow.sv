@@ -73,7 +73,7 @@ module cq_grow
   vertex_count_t              next_remaining;
   vertex_count_t              scan_remaining;
   logic                       union_tail;
-  logic          [       3:0] join_left;
+  logic                       join_tail;
   logic                       step_pushed;
   logic                       overflow;
   lane_t                      load_lane;
@@ -109,8 +109,7 @@ module cq_grow
   logic                                     links_idle;
   logic                                     links_answered;
   logic                                     requests_done;
-  logic          [                   3:0]      join_groups;
-  logic                                     join_fire;
+  logic                                     join_empty;
   vertex_count_t                            take_limit;
   logic                                     dispatch_enable;
   logic          [         PASS_W-1:0]      find_pass;
@@ -140,17 +139,12 @@ module cq_grow
   // ===========================================================================
 
   logic tail;
-  logic join_tail;
   logic fence_open;
   logic scan_start;
   logic scan_end;
   logic last_response;
   logic growth_ends;
 
-  // Joined vertices of the step before the pass still to be pushed. They
-  // leave the join collector first, because no event group of the pass can
-  // reach the lanes before the last response.
-  assign join_tail = (join_left != '0);
   assign tail = union_tail || join_tail;
 
   // The fence waits for the acceptance of the last union, not its commit,
@@ -234,8 +228,7 @@ module cq_grow
       .links_idle       (links_idle),
       .links_answered   (links_answered),
       .requests_done    (requests_done),
-      .join_groups      (join_groups),
-      .join_fire        (join_fire)
+      .join_empty       (join_empty)
   );
 
   assign edge_if.steps = step;
@@ -260,8 +253,10 @@ module cq_grow
       || ((EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(ScanReserve)
           <= (EventCountWidth + 1)'(EVENT_DEPTH));
 
-  // A token of the next pass must see the step count of its own step
-  assign token_enable = scan_credit && !union_tail && (state != ST_DRAIN);
+  // A token of the next pass must see the step count of its own step. Its
+  // tokens also wait for the joined vertices of the step before, so that no
+  // event group of the pass enters the join collector behind them.
+  assign token_enable = scan_credit && !tail && (state != ST_DRAIN);
 
   assign edge_if.req_ready = (state == ST_IDLE);
 
@@ -309,7 +304,7 @@ module cq_grow
       next_remaining <= '0;
       scan_remaining <= '0;
       union_tail     <= 1'b0;
-      join_left      <= '0;
+      join_tail      <= 1'b0;
       step_pushed    <= 1'b0;
       overflow       <= 1'b0;
       load_lane      <= '0;
@@ -348,13 +343,13 @@ module cq_grow
 
       // step tail
       if (pushed_now) step_pushed <= 1'b1;
-      if (join_tail && join_fire) join_left <= join_left - 1'b1;
+      if (join_tail && join_empty) join_tail <= 1'b0;
       if (last_response) begin
         union_tail  <= 1'b0;
         step_pushed <= 1'b0;
         if (!growth_ends) begin
           step      <= step + step_increment;
-          join_left <= join_groups - 4'(join_fire);
+          join_tail <= 1'b1;
         end
       end
 
@@ -381,7 +376,7 @@ module cq_grow
             pass_remaining <= '0;
             next_remaining <= '0;
             union_tail     <= 1'b0;
-            join_left      <= '0;
+            join_tail      <= 1'b0;
             step_pushed    <= 1'b0;
             overflow       <= 1'b0;
             load_lane      <= '0;

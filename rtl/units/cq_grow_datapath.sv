@@ -76,8 +76,7 @@ module cq_grow_datapath
     output logic                           links_idle,
     output logic                           links_answered,
     output logic                           requests_done,
-    output logic [                   3:0]      join_groups,
-    output logic                           join_fire
+    output logic                           join_empty
 );
 
   // ===========================================================================
@@ -420,7 +419,6 @@ module cq_grow_datapath
   logic       [GROW_LANES-1:0] join_out_push;
   cq_vertex_t [GROW_LANES-1:0] join_out_data;
   logic                        join_out_ready;
-  logic                        join_empty;
 
   cq_grow_collect #(
       .WIDTH($bits(cq_vertex_t)),
@@ -556,15 +554,6 @@ module cq_grow_datapath
   assign links_answered = &lane_links_answered;
   assign push_tally = boundary_push_ready ? tally(boundary_push_valid) : '0;
   assign survivor_push = survivor_ready && vertex_out_ready && (vertex_out_push != '0);
-  assign join_fire = join_out_valid && join_out_ready;
 
-  // Event groups handed to the lanes whose joined vertices are not pushed
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      join_groups <= '0;
-    end else begin
-      join_groups <= join_groups + 4'(link_fire) - 4'(join_fire);
-    end
-  end
 
 endmodule
