@@ -1710,11 +1710,11 @@ are listed below.
      - vertices the recovery scan still has to take
    * - ``union_tail``
      - set at the fence until the last response of the step before the
-       pass. Tokens are held while it is set.
+       pass
    * - ``join_tail``
-     - set from that response until the joined vertices of the step are
-       pushed. Survivors are held while either tail is set, and every push
-       of a tail counts for the running pass.
+     - set from that response until the join collector is empty. Tokens and
+       survivors are held while either tail is set, and every push of a
+       tail counts for the running pass.
    * - ``overflow``
      - set by a dropped event group, cleared at the end of the scan
 
