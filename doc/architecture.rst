@@ -488,7 +488,7 @@ support table. The boundary FIFO hands out up to four vertices per cycle.
 Every popped group is sorted, so lane 0 takes the lowest address, and a
 group is handed over only when every lane it needs can take its vertex.
 The defect load deals defects to the lanes in turn, and fusion events leave
-the store while the pass runs, up to four per cycle in store order. A lane
+the store after the finds of their pass, up to four per cycle in store order. A lane
 takes a fusion event before a popped vertex. Collectors put
 the survivors of each group and the joined members of each event group back
 into that order before they re-enter the boundary FIFO. The fusion store
@@ -781,12 +781,12 @@ has pushed back no vertex.
    * - ``ST_PASS``
      - the boundary FIFO is popped, up to four vertices per cycle. Each
        lane finds the cluster of its vertex and sends the edge tokens of the
-       vertex to the support table. Fusion events leave the fusion store as
-       union and boundary requests while the pass runs.
+       vertex to the support table.
    * - ``ST_FENCE``
-     - the pass has taken its last vertex. Its tokens, results and links
-       drain, and the first groups of the next pass wait in the dispatch
-       buffers. The first fence follows the load.
+     - the pass has taken its last vertex. Its tokens and results drain,
+       and once every find of the pass has answered, fusion events leave the
+       store as union and boundary requests. The first groups of the next
+       pass wait in the dispatch buffers. The first fence follows the load.
    * - ``ST_SCAN``
      - recovery scan after a fusion store overflow, unions running beside it
    * - ``ST_DRAIN``
@@ -1509,7 +1509,9 @@ pass, no planned change shortens the popping part of a pass.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This section gives the planned schedule of the engine. The overlapped step
-of section 6.2.1 is built, and the other parts are not yet built. The
+of section 6.2.1 is built, except that fusion events wait in the store until
+every find of their pass has answered (README known issue 20). The other
+parts are not yet built. The
 figures of section 6.1 were measured before the rework. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
