@@ -205,7 +205,7 @@ reset and stays high. The operations are listed below.
      - Response
    * - ``UF_DEFECT a``
      - ``a`` becomes a root with size 1, parity 1, defect 1, no boundary,
-       no anchor and lowest layer of ``a``
+       no anchor, and the layer of ``a`` as lowest layer and lowest defect
      - ``active_delta`` +1
    * - ``UF_FIND a``
      - path halving only
@@ -214,7 +214,8 @@ reset and stays high. The operations are listed below.
      - ``a`` is a member. A non-member ``b`` joins the cluster of ``a``
        (``joined`` set). Two clusters link by size, the lower root staying
        on equal sizes. Parity XOR, boundary OR, anchor minimum, lowest layer
-       minimum, sizes add
+       and lowest defect minimum, sizes add. A joining ``b`` leaves the
+       lowest defect unchanged
      - root state after the union, ``active_delta``
    * - ``UF_BOUNDARY a e``
      - sets the boundary flag of the cluster of ``a`` and takes
@@ -321,8 +322,8 @@ union only.
      - A walker of the pool walks the operand.
    * - ``SIDE_DONE``
      - The walk has ended. The side holds the end vertex, its word, the
-       defect bit of the operand and whether the end vertex is still the
-       operand itself.
+       defect bit of the operand, whether the end vertex is still the
+       operand itself and whether the word carries the pass of the request.
 
 An assignment cursor marks the first entry that may still have a waiting
 side. It is kept as an offset from the head, from 0 to ``UF_ENTRIES``, so
@@ -367,8 +368,9 @@ A walker reads the word of its cursor, halves the path, and takes a commit
 write to its cursor in place of a read still in flight. Its walk ends on the
 return of its last read, when the word is a live root or the operand is not
 a member. A growth find also ends on a child tagged with its pass, and the
-pass tag rules of section 6.2.1 apply to every walker and finished side. The end is handed to the side in that cycle, merged with the write
-slots of the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
+pass tag rules of section 6.2.1 apply to every walker and finished side.
+The end is handed to the side in that cycle, merged with the write slots of
+the same cycle, and the side is ``SIDE_DONE`` from the next cycle.
 The walker is free from the next cycle as well, after the last read of its
 walk has returned, so no read of a finished walk can reach a new owner. A
 walker never waits for the commit of its request.
@@ -517,6 +519,8 @@ below.
      - root table requests, graph queries and edge tokens of one lane
    * - ``cq_grow_support``
      - banked support table, its update pipelines, sweep and scrub
+   * - ``cq_grow_collapse``
+     - steps applied by each pass (section 6.2.2)
    * - ``cq_grow_collect``
      - return of one lane group to its original order
    * - ``cq_grow_wide_queue``
@@ -547,10 +551,15 @@ so one grant per bank and cycle is safe.
 
 ``cq_correction_if`` carries the spatial frame toggles of commit layers
 from one ``cq_peel`` to ``cq_frame``, with valid and ready. Its
-``final_layers`` count rises from 0 during peeling, reaches the number of
-commit layers before ``done``, and returns to 0 after ``done``.
-``cq_carry_if`` carries carried positions to ``cq_window``, all of them
-before ``done``.
+``final_layers`` count rises from 0 while trees are still being peeled, as
+commit layers become final by the rule of section 6.2.4, reaches the number
+of commit layers before ``done``, and returns to 0 after ``done``. Every
+rise travels as a marker in the toggle queue, so ``final_layers`` passes
+layer ``j`` only after every toggle of layer ``j`` has been taken. The defect
+reach ``R'`` that the count needs comes from ``cq_grow`` on ``cq_edge_if``
+(``reach``) and is stable from the end of growth until the next decode
+starts. ``cq_carry_if`` carries carried positions to ``cq_window``, all of
+them before ``done``.
 
 3.9 Commit and records
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -767,8 +776,9 @@ for clearing the words. The units of peeling are listed below.
 A decode of one graph runs through the states of ``cq_grow`` listed below.
 A growth step is one pass, and the unions of the step commit behind the
 fills of its pass. The next pass starts at the step fence of section 6.2.1.
-Growth ends at the last response of a step that leaves no active cluster or
-has pushed back no vertex.
+A pass applies one growth step, or several when they are collapsed (section
+6.2.2). Growth ends at the last response of a step that leaves no active
+cluster or has pushed back no vertex.
 
 .. list-table:: Growth states
    :header-rows: 1
@@ -1508,11 +1518,13 @@ pass, no planned change shortens the popping part of a pass.
 6.2 Planned growth and release schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine. The overlapped step
-of section 6.2.1 is built, except that fusion events wait in the store until
-every find of their pass has answered (README known issue 20). The other
-parts are not yet built. The
-figures of section 6.1 were measured before the rework. The figures that this section takes from
+This section gives the planned schedule of the engine. Of it the
+overlapped step and the pass tags of the root table (section 6.2.1), the
+collapsed steps (section 6.2.2) and the release during peeling (section
+6.2.4) are built, except that fusion events wait in the store until every
+find of their pass has answered (README known issue 20). The shorter
+dispatch of section 6.2.5 is not built. The figures of section 6.1 were
+measured before these changes. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
 were not derived again. In the planned schedule a growth step is one
@@ -1544,9 +1556,9 @@ carries the pass it belongs to (``pass`` in ``cq_uf_req_t``). Defect requests
 carry pass 0, the first pass is pass 1, and a union or boundary request
 carries the pass of its step. Wherever a rule below compares a tag with "its
 pass", it is the pass carried by the request, and the table holds no pass
-count of its own. The root table is built with these tags. Every table
+count of its own. The root table is built with these tags, and every table
 word holds ``pass_tag`` and ``start_active`` outside the root and child
-payload, and ``low_defect`` is still to be added to the root state.
+payload.
 
 .. list-table:: Root table word fields added
    :header-rows: 1
@@ -1581,20 +1593,21 @@ shorten the chain. Hence ``G <= G_MAX = 4*(d-1)``, which is 64 at
 most ``G`` passes, and the checker asserts ``passes <= G <= G_MAX``, well
 below the 256 values of the tag.
 
-``cq_grow`` still runs the present strict phases, in which every find of
-pass ``s`` commits before the first union of step ``s``. A find of pass
-``s`` then never meets a word tagged ``s``, so the tags change no response.
-A union of step ``s`` drops a halving write over a word that an earlier
-union of the step tagged, which changes only the shape of the tree.
+``cq_grow`` still holds the fusion events of step ``s`` in the store until
+every find of pass ``s`` has answered (README known issue 20), so every
+find of pass ``s`` commits before the first union of step ``s``. A find of
+pass ``s`` then never meets a word tagged ``s``, and the tags change no
+response. A union of step ``s`` drops a halving write over a word that an
+earlier union of the step tagged, which changes only the shape of the tree.
 
 The commit stage, the walkers and the finished sides apply the rules below,
 and peel finds ignore the tags. A commit needs one compare of ``pass_tag``
 with the request pass and a one-bit multiplexer. A walker compares the tag
 of every word as it arrives from the bank or the write slots, beside the
 generation compare, and a finished side compares the tag of a write slot
-that names its vertex. A side that holds a child word has therefore already
-stopped on a tag of its pass, so the commit stage and the walker assignment
-compare no tag of a stored side.
+that names its vertex. The one-bit result is kept with the end of the walk
+(``pass_match``). The commit stage therefore compares tags only on the write
+slots it forwards, and the walker assignment compares none.
 
 .. list-table:: Pass tag rules
    :header-rows: 1
@@ -1809,39 +1822,81 @@ cluster and changes nothing.
 ^^^^^^^^^^^^^^^^^^^^^
 
 When every non-full edge of every active cluster needs at least ``k`` more
-steps to fill, one pass applies ``k`` steps. Every token of an active vertex
-adds ``k`` half-steps, support saturates at full, and the step count rises by
-``k``. No edge fills in the first ``k-1`` of these steps, so no union and no
-change of activity happens in them, and the ``k`` steps grow the same edges
-from the same ends as ``k`` single steps. The full edges, fusions and boundary
-flags after the pass and ``G`` are therefore those of single steps. The
-collapse is a rule of the engine only. The reference model keeps single steps
-of Decoding Algorithm section 3.2, and the records are identical. The checker
-asserts, from the support before the pass and the number of active ends, that
-no edge of a collapsed pass fills in its first ``k-1`` steps.
+steps to fill, one pass applies ``k`` steps. The step count rises by ``k``
+at the start of the pass, and every
+token of an active vertex adds ``k`` half-steps to its edge, with support
+saturating at full. ``G`` and ``edge_if.steps`` therefore count steps, not
+passes. No edge fills in the first ``k-1`` of these steps, so no union and
+no change of activity happens in them, and the ``k`` steps grow the same
+edges from the same ends as ``k`` single steps. The full edges, fusions and
+boundary flags after the pass and ``G`` are those of single steps. The
+collapse is a rule of the engine only. The reference model keeps the single
+steps of Decoding Algorithm section 3.2, and the records are identical.
 
-The support word already holds the step of its last growth (``full_step``), so
-a token sees whether its edge was grown before in the same pass. After its
+``cq_grow_support`` computes the need of every growth update. The support
+word holds the step of its last growth (``full_step``), written with the
+step count after the rise, so a token that finds ``full_step`` equal to the
+step count knows that its edge was grown before in the same pass. After its
 update, a token whose edge stays non-full gives the steps the edge still
 needs, which are the half-steps remaining when the word was not grown before
-in the pass and half of them rounded up when it was. ``m`` is set to 8 at the
-start of every pass, the need of a class-3 edge without support, and takes
-the minimum of the values given. A first-end value is never below the value of
-the second end of the same edge. An edge that its second token fills keeps
-the value of its first token in ``m``, so ``m`` is at most the minimum need
-over the edges that stay open, which can only make ``k`` smaller. ``m`` is at
-most 8 and takes 4 bits.
+in the pass and half of them rounded up when it was. Each bank registers its
+need, and ``cq_grow_collapse`` keeps the smallest need of the pass, ``m``.
+Scan tokens give no need. A first-end value is never below the value of the
+second end of the same edge. An edge that its second token fills keeps the
+value of its first token in ``m``, so ``m`` is at most the minimum need over
+the edges that stay open, which can only make ``k`` smaller.
 
-The first pass has ``k = 1``, and scan tokens leave ``m`` as it is. ``k`` of
-pass ``s+1`` is ``m`` of pass ``s`` when no union or boundary response of step
-``s`` reported an active root, and 1 otherwise. With no active root reported,
-every cluster that a fill of step ``s`` changed is inactive in step ``s+1``,
-so the active clusters of step ``s+1`` are active clusters of step ``s`` that
-no fill touched. Every vertex of them grew in pass ``s``, and each of their
-edges has the same ends in step ``s+1`` or fewer, where a neighbouring cluster
-turned inactive. ``m`` can therefore only be too small, and a smaller ``k``
-applies fewer steps than allowed, which is exact. The edge cases are listed
-below.
+A pass starts for ``cq_grow_collapse`` (``pass_begin``) with the step
+rise of section 6.2.1, in the cycle of the last union or boundary response
+of the step before, and not at the fence. The decision for pass ``s+1`` is
+therefore taken only once every fusion of step ``s`` has answered, and no
+collapse can span a step whose unions are still leaving the store. The
+tokens of pass ``s+1`` are held until the rise, so each of them grows by the
+``k`` of its own pass.
+
+``k`` of the first pass of a decode is 1. ``k`` of pass ``s+1`` is ``m`` of
+pass ``s`` when no union or boundary response of step ``s`` reported an
+active root (``member`` and root parity set, root boundary clear), and 1
+otherwise. With no active root reported, every cluster that a fill of step
+``s`` changed is inactive in step ``s+1``, so the active clusters of step
+``s+1`` are active clusters of step ``s`` that no fill touched. Every vertex
+of them grew in pass ``s``, and each of their edges has the same ends in
+step ``s+1`` or fewer, where a neighbouring cluster turned inactive. ``m``
+can therefore only be too small, and a smaller ``k`` applies fewer steps
+than allowed, which is exact.
+
+The registers of ``cq_grow_collapse`` are listed below.
+
+.. list-table:: Collapse registers
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Register
+     - Bits
+     - Behaviour
+   * - ``need_min`` (``m``)
+     - 4
+     - Set to ``PASS_STEPS_MAX`` (8, the need of a class-3 edge without
+       support) at reset and at the start of every pass, then takes the
+       smallest need given in the pass.
+   * - ``single``
+     - 1
+     - Set at the start of a decode and by every union or boundary response
+       with an active root, cleared at the start of a pass. The response
+       in the cycle that starts a pass is the last of the step before, so it
+       counts for the decision taken in that cycle.
+   * - ``pass_steps`` (``k``)
+     - 4
+     - Loaded at the start of every pass with ``next_steps``, which is 1
+       while ``single`` is set or a response of the cycle reports an active
+       root, and ``need_min`` otherwise. ``cq_grow`` adds
+       ``next_steps`` to the step count in the same cycle.
+
+The need of a bank leaves a register one cycle after the update, and
+``need_min`` takes it one cycle later. ``m`` is therefore complete two cycles
+after the last token of a pass is updated. The fence waits for the support
+table to be empty and the step rise follows the fence by at least one
+cycle, so ``m`` is complete at the rise. The edge cases are listed below.
 
 .. list-table:: Collapsed steps by edge
    :header-rows: 1
@@ -1850,10 +1905,10 @@ below.
    * - Edge
      - Behaviour
    * - dead qubit
-     - Full at its first support, so it never gives a value to ``m``. Every
-       non-full edge of a collapsed pass was grown in the pass before, so a
-       dead edge cannot meet a pass with ``k > 1``. The checker asserts it,
-       and the table still fills such an edge at its first token.
+     - Full at its first support, so it never gives a need. Every non-full
+       edge of a collapsed pass was grown in the pass before, so a dead edge
+       cannot meet a pass with ``k > 1``. The table still fills such an edge
+       at its first token.
    * - grown from both ends
      - Each token adds ``k``. With ``2k-1`` or ``2k`` half-steps remaining the
        second token fills it, in step ``k`` as with single steps, and only
@@ -1861,6 +1916,93 @@ below.
    * - full in the pass
      - ``full_step`` takes the step count after the rise, so the keep rule and
        the recovery scan see every fill of the pass as fresh.
+
+The checker ``cq_grow_collapse_check`` is bound to ``cq_grow`` and reads
+the updates of the support banks. Its assertions and the cover point of the
+collapse are listed below.
+
+.. list-table:: Collapse checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Condition
+   * - ``collapse_no_early_fill``
+     - For every growth update of a live edge, the support before the pass
+       plus ``k-1`` half-steps from each end grown in the pass (one for a
+       first token, two for a second) stays below full.
+   * - ``collapse_dead_single``
+     - A dead edge that is not yet full is grown only in a pass with
+       ``k = 1``.
+   * - ``step_within_bound``
+     - After every pass start, ``G <= G_MAX`` of section 6.2.1.
+   * - ``passes_within_steps``
+     - After every pass start, the passes of the decode are at most ``G``.
+   * - ``cover_grow_collapsed_step``
+     - Cover point, hit when ``edge_if.steps`` rises by more than one.
+
+The profile of section 6.1 was measured again by ``make profile`` on the
+revision with the pass tags, the collapsed steps and the release during
+peeling, with the same windows. The figures are listed below against those
+of section 6.1. Passes equal ``G`` in the mean and at the 99.9th percentile
+of every condition, because almost every step that fills an edge reports an
+active root, so the collapse saves only about 2 cycles in the mean with
+random classes. The pass tags and the release leave the decode cycles as
+they were, because growth still runs its phases one after another.
+
+.. list-table:: Cycles per decode at d = 17, w = 17 after the change (make profile)
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Figure
+     - 0.1 % mean
+     - 0.1 % p99.9
+     - 0.3 % mean
+     - 0.3 % p99.9
+     - random mean
+     - random p99.9
+   * - decode
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,807.6
+     - 4,214
+   * - decode, section 6.1
+     - 279.2
+     - 502
+     - 679.4
+     - 1,097
+     - 1,809.5
+     - 4,211
+   * - growth
+     - 178.8
+     - 355
+     - 440.5
+     - 777
+     - 1,429.2
+     - 3,681
+   * - peeling, to peel done
+     - 100.4
+     - 193
+     - 238.9
+     - 412
+     - 378.4
+     - 730
+   * - growth steps ``G``
+     - 1.7
+     - 4
+     - 2.0
+     - 4
+     - 6.3
+     - 14
+   * - passes
+     - 1.7
+     - 4
+     - 2.0
+     - 4
+     - 6.3
+     - 14
 
 6.2.3 Root table
 ^^^^^^^^^^^^^^^^
@@ -1896,22 +2038,30 @@ behind it until it commits, which the lane rings cover.
 6.2.4 Release during peeling
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Commit layers are released as they become final. The count of final layers is
-the smaller of the lowest layer of every tree in flight and the stream floor
-less ``R'``, capped at the commit layers, and it reaches the commit layers
-when the stream has ended and no tree is in flight. The stream floor is the
-layer of the last defect whose check is complete, and 0 before the first.
-A defect held for a tree slot has not completed its check. The lowest layer of a tree is the
-``lowest_layer`` of its root state, which ``cq_peel`` already reads with the
-find of its starting defect, and no reach is taken off it.
+Release during peeling is built. Commit layers are released as they become
+final. ``cq_peel_release`` takes the count of final layers as the smaller of
+the lowest layer of every tree in flight and the stream floor less ``R'``,
+capped at the commit layers. When the stream has ended and no tree is in
+flight, the count is the number of commit layers. The stream floor is the
+layer of the last defect whose check is complete, and 0 before the first. A
+defect that waits at the head of the check queue for a free tree slot has
+not completed its check. The lowest layer of a tree is the ``lowest_layer``
+of its root state, which ``cq_peel_schedule`` stores in the slot when the
+tree starts, and no reach is taken off it. The minimum over the slots is
+registered, so it is one cycle old.
 
 ``R'`` is the largest ``low_defect - lowest_layer`` of any cluster whose
-lowest layer lies below the commit layers. Growth keeps it as a running
-maximum over the root states of its union and boundary responses and hands
-it to ``cq_peel`` on ``cq_edge_if`` (``reach``) beside ``G``. It never
-exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section
-4.6. ``low_defect`` is kept by the root table operations as listed below and
-is returned in the root state.
+lowest layer lies below the commit layers. ``cq_grow_reach`` keeps it as a
+running maximum over the root states of the union and boundary responses of
+the lanes, clears it when a decode begins, together with ``G``, and drives it
+on ``cq_edge_if`` (``reach``). Each lane marks the responses to its union
+and boundary requests from its own request FIFO (``link_done``), the same
+mark that the collapse of section 6.2.2 reads. Find responses are left out, because a find that ends at a child tagged with its pass carries no
+root state. Every root state that a find could report was first returned by
+the union or defect request that made it, so no bound is lost. ``R'`` never
+exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section 4.6.
+``low_defect`` is kept by the root table operations as listed below and is
+returned in the root state.
 
 .. list-table:: Lowest defect layer by operation
    :header-rows: 1
@@ -1944,8 +2094,29 @@ cycle old, stays safe, because a tree that starts in a cycle has its lowest
 layer at or above its own defect layer less ``R'``, and that defect layer is
 the new stream floor. The highest layer of a tree does not enter the count,
 because rounds leave in order and a tree in flight holds every round from its
-lowest layer up. The engine testbench checks on every test that no toggle of
-layer ``j`` is queued after the count has passed ``j``.
+lowest layer up.
+
+The checks of the release are listed below.
+
+.. list-table:: Release checks
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Check
+     - Module
+     - Rule
+   * - ``toggle_after_release``
+     - ``cq_peel_check``
+     - no toggle of layer ``j`` enters the output queue of the reverse pass
+       after a marker above ``j`` was queued, a marker of the same cycle
+       counting as ahead
+   * - ``reach_bounded``
+     - ``cq_grow_reach_check``
+     - ``R' <= floor(G/2)`` in every cycle
+   * - ``cover_release_before_last_tree``
+     - ``cq_cover_points``
+     - a record of the decode in flight is released to ``cq_egress`` while a
+       tree of either graph is still in flight
 
 6.2.5 Dispatch
 ^^^^^^^^^^^^^^
@@ -2055,14 +2226,21 @@ built RTL shows. In the present design the first release comes at most about
 6.1), as ``final_layers`` reaches the commit layers before ``done`` (section
 3.8).
 
+``make latency`` on the built release change gives 737 cycles at the 99.9th
+percentile against 749 before it. Peeling takes 120 and 215 cycles at the
+median and the 99.9th percentile and the record output after it 135 and 181,
+against 120, 215, 140 and 181 before, so the release took only 5 cycles off
+the median and nothing off the tail of the record output.
+
 6.2.7 Amendments to the algorithm
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The planned schedule changes internal rules of Decoding Algorithm section 3.4
 and the release count of section 4.6. No record depends on them, and the
 reference model keeps single steps and its own order. The amendments listed
-below are made in that document when the RTL is built. The halving rule is
-made, as the root table applies the pass tags.
+below are made in that document when the RTL is built. The halving rule and
+the half-steps per token are amended, because the root table applies the pass
+tags and growth collapses steps.
 
 .. list-table:: Amendments to Decoding Algorithm
    :header-rows: 1

@@ -113,6 +113,9 @@ module cq_grow
   vertex_count_t                            take_limit;
   logic                                     dispatch_enable;
   logic          [         PASS_W-1:0]      find_pass;
+  logic          [     GROW_LANES-1:0]      link_done;
+  logic                                     pass_begin;
+  cq_pass_steps_t                           next_steps;
 
   // ===========================================================================
   // Defect load
@@ -190,6 +193,8 @@ module cq_grow
       .step             (step),
       .find_pass        (find_pass),
       .link_pass        (pass),
+      .pass_begin       (pass_begin),
+      .next_steps       (next_steps),
       .scrub_enable     (scrub_enable),
       .token_enable     (token_enable),
       .lane_load_valid  (lane_load_valid),
@@ -228,11 +233,25 @@ module cq_grow
       .links_idle       (links_idle),
       .links_answered   (links_answered),
       .requests_done    (requests_done),
-      .join_empty       (join_empty)
+      .join_empty       (join_empty),
+      .link_done        (link_done)
   );
 
   assign edge_if.steps = step;
-  assign edge_if.reach = LAYER_W'(step >> 1);
+
+  // ===========================================================================
+  // Defect reach
+  // ===========================================================================
+
+  cq_grow_reach u_reach (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .decode_start (decode_begin),
+      .commit_layers(geometry_q.commit_layers),
+      .link_done    (link_done),
+      .link_rsp     (uf_if.lane_rsp),
+      .reach        (edge_if.reach)
+  );
 
   // ===========================================================================
   // Support table control
@@ -264,14 +283,9 @@ module cq_grow
   // Step control
   // ===========================================================================
 
-  localparam logic [STEP_W-1:0] StepIncrement = STEP_W'(1);
-
-  logic [STEP_W-1:0] step_increment;
-  vertex_count_t     delta_sum;
-  vertex_count_t     active_next;
-  logic              pushed_now;
-
-  assign step_increment = StepIncrement;
+  vertex_count_t delta_sum;
+  vertex_count_t active_next;
+  logic          pushed_now;
 
   // Deltas are sign-extended by hand, because an element of a packed array
   // is unsigned
@@ -290,6 +304,10 @@ module cq_grow
   // growth is known in the cycle of the last response
   assign pushed_now = load_push || survivor_push || (lane_joined_valid != '0);
   assign growth_ends = last_response && ((active_next == '0) || !(step_pushed || pushed_now));
+
+  // The next pass starts its steps with the step rise, once every union and
+  // boundary response of the step before has been seen by the collapse
+  assign pass_begin = last_response && !growth_ends;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,7 +366,7 @@ module cq_grow
         union_tail  <= 1'b0;
         step_pushed <= 1'b0;
         if (!growth_ends) begin
-          step      <= step + step_increment;
+          step      <= step + STEP_W'(next_steps);
           join_tail <= 1'b1;
         end
       end

@@ -26,6 +26,8 @@ module cq_grow_datapath
     input logic [        STEP_W-1:0] step,
     input logic [        PASS_W-1:0] find_pass,
     input logic [        PASS_W-1:0] link_pass,
+    input logic                      pass_begin,
+    output cq_pass_steps_t           next_steps,
     input logic                      scrub_enable,
     input logic                      token_enable,
 
@@ -76,7 +78,8 @@ module cq_grow_datapath
     output logic                           links_idle,
     output logic                           links_answered,
     output logic                           requests_done,
-    output logic                           join_empty
+    output logic                           join_empty,
+    output logic [    GROW_LANES-1:0]      link_done
 );
 
   // ===========================================================================
@@ -364,7 +367,10 @@ module cq_grow_datapath
   // Support table
   // ===========================================================================
 
-  logic support_busy;
+  logic           support_busy;
+  logic           need_valid;
+  cq_pass_steps_t need;
+  cq_pass_steps_t pass_steps;
 
   cq_grow_support u_support (
       .clk             (clk),
@@ -375,6 +381,7 @@ module cq_grow_datapath
       .scrub_enable    (scrub_enable),
       .scrub_idle      (scrub_idle),
       .step            (step),
+      .pass_steps      (pass_steps),
       .token_enable    (token_enable),
       .token_scan      (scan),
       .token_valid     (token_valid),
@@ -391,6 +398,8 @@ module cq_grow_datapath
       .token_word      (token_word),
       .token_neighbor  (token_neighbor),
       .busy            (support_busy),
+      .need_valid      (need_valid),
+      .need            (need),
       .result_valid    (result_valid),
       .result_last     (result_last),
       .result_keep     (result_keep),
@@ -404,6 +413,19 @@ module cq_grow_datapath
       .lookup_addr     (lookup_addr),
       .lookup_rsp_valid(lookup_rsp_valid),
       .lookup_rsp_full (lookup_rsp_full)
+  );
+
+  cq_grow_collapse u_collapse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decode_begin(decode_begin),
+      .pass_begin  (pass_begin),
+      .need_valid  (need_valid),
+      .need        (need),
+      .link_done   (lane_link_done),
+      .link_rsp    (uf_rsp),
+      .next_steps  (next_steps),
+      .pass_steps  (pass_steps)
   );
 
   // ===========================================================================
@@ -554,6 +576,6 @@ module cq_grow_datapath
   assign links_answered = &lane_links_answered;
   assign push_tally = boundary_push_ready ? tally(boundary_push_valid) : '0;
   assign survivor_push = survivor_ready && vertex_out_ready && (vertex_out_push != '0);
-
+  assign link_done = lane_link_done;
 
 endmodule
