@@ -57,6 +57,13 @@ module cq_grow_check
     input cq_vertex_t [GROW_LANES-1:0] sorted_vertex,
     input logic                        dispatch_fire,
 
+    // requests as the lanes load them
+    input logic [GROW_LANES-1:0]             find_issue,
+    input logic [GROW_LANES-1:0]             link_issue,
+    input logic [GROW_LANES-1:0][PASS_W-1:0] issue_pass,
+    input logic [GROW_LANES-1:0]             result_event,
+    input logic [GROW_LANES-1:0]             event_push_lanes,
+
     // queues
     input logic [           GROW_LANES-1:0]      boundary_push_valid,
     input logic                                  boundary_push_ready,
@@ -484,6 +491,104 @@ module cq_grow_check
   else $error("growth step count rises past G_MAX = 4*(d-1)");
 
   // ===========================================================================
+  // Request passes
+  // ===========================================================================
+
+  // A popped group belongs to the pass that pops it, or to the next pass
+  // when it is popped ahead of the fence. The shadow follows the popped
+  // buffer and the sorted register, three groups at most.
+  localparam int GroupShadowDepth = 4;
+
+  typedef struct packed {
+    logic              scan;
+    logic [PASS_W-1:0] pass;
+  } group_owner_t;
+
+  group_owner_t [GroupShadowDepth-1:0] group_owner;
+  logic [$clog2(GroupShadowDepth+1)-1:0] group_count;
+  group_owner_t                          popped_owner;
+  logic                                  group_popped;
+
+  assign group_popped = pop_tally != '0;
+  assign popped_owner = '{scan: state == StateScan,
+                          pass: state == StateFence ? pass + 1'b1 : pass};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_start || state == StateDrain) begin
+      group_count <= '0;
+    end else begin
+      if (dispatch_fire) begin
+        for (int slot = 0; slot < GroupShadowDepth - 1; slot++) begin
+          group_owner[slot] <= group_owner[slot+1];
+        end
+      end
+      if (group_popped && int'(group_count) >= int'(dispatch_fire)) begin
+        group_owner[int'(group_count)-int'(dispatch_fire)] <= popped_owner;
+      end
+      group_count <= group_count + $bits(group_count)'(group_popped)
+          - $bits(group_count)'(dispatch_fire);
+    end
+  end
+
+  group_shadow_in_range :
+  assert property (int'(group_count) + int'(group_popped) <= GroupShadowDepth
+      && (!dispatch_fire || group_count != '0))
+  else $error("popped group shadow out of step with the dispatch buffers");
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_find_pass
+    find_carries_its_pass :
+    assert property (find_issue[lane] |-> dispatch_fire && !group_owner[0].scan
+        && issue_pass[lane] == group_owner[0].pass)
+    else
+      $error(
+          "lane %0d find of %0d carries pass %0d, its group was popped for pass %0d",
+          lane,
+          sorted_vertex[lane].addr,
+          issue_pass[lane],
+          group_owner[0].pass
+      );
+  end
+
+  // Events of one pass only are in flight at a time, from the result that
+  // records them to the lane that loads their request. An event takes the
+  // pass of its token, granted SupportLatency cycles before its result.
+  logic [$clog2(EVENT_DEPTH+8*GROW_LANES+1)-1:0] events_open;
+  logic [                         PASS_W-1:0] events_pass;
+  logic [                         PASS_W-1:0] token_pass;
+  logic                                       events_made;
+  logic                                       events_dropped;
+
+  assign token_pass     = $past(pass, SupportLatency);
+  assign events_made    = result_event != '0;
+  assign events_dropped = event_push_valid && !event_push_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_start) begin
+      events_open <= '0;
+    end else begin
+      events_open <= $bits(events_open)'(int'(events_open) + $countones(result_event)
+          - (events_dropped ? $countones(event_push_lanes) : 0) - $countones(link_issue));
+    end
+    if (events_made) events_pass <= token_pass;
+  end
+
+  events_of_one_pass :
+  assert property (settled && events_made && events_open != '0 |-> events_pass == token_pass)
+  else $error("events of pass %0d made while events of pass %0d are open", token_pass, events_pass);
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_link_pass
+    link_carries_its_pass :
+    assert property (link_issue[lane] |-> events_open != '0 && issue_pass[lane] == events_pass)
+    else
+      $error(
+          "lane %0d link carries pass %0d, its event was made in pass %0d",
+          lane,
+          issue_pass[lane],
+          events_pass
+      );
+  end
+
+  // ===========================================================================
   // Progress
   // ===========================================================================
 
@@ -584,6 +689,26 @@ bind cq_grow cq_grow_check #(
     .sorted_lanes(u_datapath.sorted.lanes),
     .sorted_vertex(u_datapath.sorted.vertex),
     .dispatch_fire(u_datapath.dispatch_fire),
+    .find_issue({
+      u_datapath.g_lane[3].u_lane.find_pop,
+      u_datapath.g_lane[2].u_lane.find_pop,
+      u_datapath.g_lane[1].u_lane.find_pop,
+      u_datapath.g_lane[0].u_lane.find_pop
+    }),
+    .link_issue({
+      u_datapath.g_lane[3].u_lane.link_take,
+      u_datapath.g_lane[2].u_lane.link_take,
+      u_datapath.g_lane[1].u_lane.link_take,
+      u_datapath.g_lane[0].u_lane.link_take
+    }),
+    .issue_pass({
+      u_datapath.g_lane[3].u_lane.req_next.pass,
+      u_datapath.g_lane[2].u_lane.req_next.pass,
+      u_datapath.g_lane[1].u_lane.req_next.pass,
+      u_datapath.g_lane[0].u_lane.req_next.pass
+    }),
+    .result_event(u_datapath.result_event),
+    .event_push_lanes(u_datapath.event_push_lanes),
     .boundary_push_valid(u_datapath.boundary_push_valid),
     .boundary_push_ready(u_datapath.boundary_push_ready),
     .boundary_pop_valid(u_datapath.boundary_pop_valid),
