@@ -84,6 +84,10 @@ module cq_grow_check
     input logic [           GROW_LANES-1:0]      vertex_item_ready,
     input logic [           GROW_LANES-1:0]      join_item_valid,
     input logic [           GROW_LANES-1:0]      join_item_ready,
+    input logic                                  vertex_group_valid,
+    input logic                                  vertex_group_ready,
+    input logic                                  join_group_valid,
+    input logic                                  join_group_ready,
     input logic [           GROW_LANES-1:0]      pend_push_valid,
     input logic [           GROW_LANES-1:0]      pend_push_ready,
     input logic [           GROW_LANES-1:0]      pend_pop_ready,
@@ -303,6 +307,16 @@ module cq_grow_check
   // ===========================================================================
   // Popped groups
   // ===========================================================================
+
+  // A collector pairs each group with the next item of every lane it names,
+  // so a group lost on a full group FIFO shifts every later pairing
+  vertex_group_room :
+  assert property (vertex_group_valid |-> vertex_group_ready)
+  else $error("dispatched group lost on a full vertex collector");
+
+  join_group_room :
+  assert property (join_group_valid |-> join_group_ready)
+  else $error("link group lost on a full join collector");
 
   group_is_prefix :
   assert property (sorted_valid |-> sorted_lanes != '0 && ((sorted_lanes + 1'b1) & sorted_lanes) == '0)
@@ -758,6 +772,10 @@ bind cq_grow cq_grow_check #(
       u_datapath.u_join_collect.g_lane[1].u_result.push_ready,
       u_datapath.u_join_collect.g_lane[0].u_result.push_ready
     }),
+    .vertex_group_valid(u_datapath.dispatch_fire),
+    .vertex_group_ready(u_datapath.u_vertex_collect.group_push_ready),
+    .join_group_valid(u_datapath.link_fire),
+    .join_group_ready(u_datapath.u_join_collect.group_push_ready),
     .pend_push_valid(graph_if.lane_rsp_valid),
     .pend_push_ready({
       u_datapath.g_lane[3].u_lane.pend_push_ready,

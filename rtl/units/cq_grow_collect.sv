@@ -41,12 +41,12 @@ module cq_grow_collect #(
   count_t [LANES-1:0]          outstanding;
   logic                        out_fire;
   logic                        group_pop_ready;
+  logic                        group_push_ready;
   logic                        live_n;
 
-  // Credits bound every FIFO below, so their push_ready and counts are only
-  // watched by the checker
+  // Credits bound the result FIFOs below, so their push_ready and the counts
+  // are only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        group_push_ready;
   count_t                      group_count;
   logic   [LANES-1:0]          result_push_ready;
   count_t [LANES-1:0]          result_count;
@@ -97,7 +97,9 @@ module cq_grow_collect #(
 
     assign out_push[lane]  = group_head[lane] && result_pop_data[lane][WIDTH];
     assign out_data[lane]  = result_pop_data[lane][WIDTH-1:0];
-    assign lane_room[lane] = (outstanding[lane] != count_t'(DEPTH));
+    // Groups of one lane each can fill the group FIFO while every lane still
+    // has credit, so a lane also needs room for a new group
+    assign lane_room[lane] = (outstanding[lane] != count_t'(DEPTH)) && group_push_ready;
 
     always_ff @(posedge clk) begin
       if (!live_n) begin
