@@ -490,10 +490,14 @@ support table. The boundary FIFO hands out up to four vertices per cycle.
 Every popped group is sorted, so lane 0 takes the lowest address, and a
 group is handed over only when every lane it needs can take its vertex.
 The defect load deals defects to the lanes in turn, and fusion events leave
-the store after the finds of their pass, up to four per cycle in store order. A lane
+the store while their pass runs, up to four per cycle in store order. A lane
 takes a fusion event before a popped vertex. Collectors put
 the survivors of each group and the joined members of each event group back
-into that order before they re-enter the boundary FIFO. The fusion store
+into that order before they re-enter the boundary FIFO. A collector pairs
+each group with the next result of every lane the group names, so a group
+is handed over only while its collector has room for one more group as well
+as credit in each of its lanes. Groups of one lane each can otherwise fill
+the group FIFO of eight while every lane still has credit. The fusion store
 takes the events of one cycle together, in lane order, or drops them
 together and flags the pass for the recovery scan.
 
@@ -791,12 +795,12 @@ cluster or has pushed back no vertex.
    * - ``ST_PASS``
      - the boundary FIFO is popped, up to four vertices per cycle. Each
        lane finds the cluster of its vertex and sends the edge tokens of the
-       vertex to the support table.
+       vertex to the support table. Fusion events leave the store as union
+       and boundary requests as soon as their fills are known.
    * - ``ST_FENCE``
-     - the pass has taken its last vertex. Its tokens and results drain,
-       and once every find of the pass has answered, fusion events leave the
-       store as union and boundary requests. The first groups of the next
-       pass wait in the dispatch buffers. The first fence follows the load.
+     - the pass has taken its last vertex. Its tokens, results and links
+       drain, and the first groups of the next pass wait in the dispatch
+       buffers. The first fence follows the load.
    * - ``ST_SCAN``
      - recovery scan after a fusion store overflow, unions running beside it
    * - ``ST_DRAIN``
@@ -1521,9 +1525,7 @@ pass, no planned change shortens the popping part of a pass.
 This section gives the planned schedule of the engine. Of it the
 overlapped step and the pass tags of the root table (section 6.2.1), the
 collapsed steps (section 6.2.2) and the release during peeling (section
-6.2.4) are built, except that fusion events wait in the store until every
-find of their pass has answered (README known issue 20). The shorter
-dispatch of section 6.2.5 is not built. The figures of section 6.1 were
+6.2.4) are built. The shorter dispatch of section 6.2.5 is not built. The figures of section 6.1 were
 measured before these changes. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
@@ -1593,12 +1595,17 @@ shorten the chain. Hence ``G <= G_MAX = 4*(d-1)``, which is 64 at
 most ``G`` passes, and the checker asserts ``passes <= G <= G_MAX``, well
 below the 256 values of the tag.
 
-``cq_grow`` still holds the fusion events of step ``s`` in the store until
-every find of pass ``s`` has answered (README known issue 20), so every
-find of pass ``s`` commits before the first union of step ``s``. A find of
-pass ``s`` then never meets a word tagged ``s``, and the tags change no
-response. A union of step ``s`` drops a halving write over a word that an
-earlier union of the step tagged, which changes only the shape of the tree.
+The requests carry their pass as follows. A vertex taken by pass ``s``
+is handed to a lane either in pass ``s`` or, when it was popped ahead of
+the fence, in the cycle the fence opens, and the find takes ``s`` in both
+cases. The fence of step ``s`` opens only when no token, result, event or
+link of step ``s`` remains, and the tokens of pass ``s+1`` wait for the
+last response of step ``s``. Events of one step only are therefore in
+flight at any time, and a union or boundary request takes the pass
+register of ``cq_grow`` when a lane loads it. ``cq_grow_check`` follows
+every popped group to the finds of its vertices and counts the fusion
+events in flight, and asserts both rules (``find_carries_its_pass``,
+``link_carries_its_pass``, ``events_of_one_pass``).
 
 The commit stage, the walkers and the finished sides apply the rules below,
 and peel finds ignore the tags. A commit needs one compare of ``pass_tag``

@@ -368,9 +368,10 @@ faults and gaps below were shown with a failing case, and each fix is made in
 architecture section 6.2. The root table and engine testbench cases in the
 last column are built and pass, ``uf_serial_passes`` standing for
 ``uf_serial`` with pass tags. The assertions of rows 39, 40 and 42 are
-built. Those of rows 36 (pops per pass) and 43 (no bank read after its
-unlock) belong to the overlapped step and the shorter dispatch, which are
-not built, as is ``reconfig_closure_carry_d5``. ``make sustain`` and
+built, and so is that of row 36 (pops per pass, ``pass_takes_its_vertices``
+in ``cq_grow_check``) with the overlapped step. That of row 43 (no bank
+read after its unlock) belongs to the shorter dispatch, which is not built,
+as is ``reconfig_closure_carry_d5``. ``make sustain`` and
 ``make reconfig`` were not run on the pass tags, the collapsed steps and
 the release.
 

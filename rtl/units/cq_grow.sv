@@ -185,7 +185,7 @@ module cq_grow
       .decode_begin     (decode_begin),
       .loading          (state == ST_LOAD),
       .scan             (state == ST_SCAN),
-      .link_enable      (((state == ST_FENCE) && lanes_empty) || (state == ST_SCAN)),
+      .link_enable      ((state == ST_PASS) || (state == ST_FENCE) || (state == ST_SCAN)),
       .dispatch_enable  (dispatch_enable),
       .drain            (state == ST_DRAIN),
       .survivor_hold    (tail),
