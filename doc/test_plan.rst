@@ -995,8 +995,10 @@ head of ``cq_frame``. The cover points are listed below.
      - A side whose walk has ended follows a commit that writes its end
        vertex.
    * - ``cover_uf_union_in_pass``
-     - A union commits while growth is in ``ST_PASS``, so the pass that made
-       its fusion event is still popping or running finds.
+     - A union commits while growth is in ``ST_PASS`` with the pass that
+       the union carries, so the pass that made its fusion event is still
+       popping or running finds. A union of the union tail, which commits
+       in the next pass, does not count.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

@@ -65,6 +65,7 @@ module cq_cover_points
     input logic         [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp_valid,
     input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
     input logic         [GRAPHS-1:0][             3:0] grow_state,
+    input logic         [GRAPHS-1:0][      PASS_W-1:0] grow_pass,
     input logic         [GRAPHS-1:0]                   event_push_valid,
     input logic         [GRAPHS-1:0]                   event_push_ready,
 
@@ -102,6 +103,7 @@ module cq_cover_points
     input cq_uf_rsp_t [GRAPHS-1:0]                 uf_peel_rsp,
     input logic       [GRAPHS-1:0]                 uf_head_valid,
     input cq_uf_op_e  [GRAPHS-1:0]                 uf_head_op,
+    input logic       [GRAPHS-1:0][      PASS_W-1:0] uf_head_pass,
     input logic       [GRAPHS-1:0]                 uf_head_commit,
     input logic       [GRAPHS-1:0][           1:0] uf_side_done,
     input logic       [GRAPHS-1:0][           1:0] uf_side_stale,
@@ -756,7 +758,7 @@ module cq_cover_points
         |uf_side_forward[g];
 
     assign uf_union_in_pass[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION
-        && grow_state[g] == GrowStatePass;
+        && grow_state[g] == GrowStatePass && uf_head_pass[g] == grow_pass[g];
   end
 
   cover_uf_two_lanes_one_bank :
@@ -851,6 +853,7 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_rsp_valid({uf_if[1].lane_rsp_valid, uf_if[0].lane_rsp_valid}),
     .uf_rsp({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .grow_pass({g_engine[1].u_grow.pass, g_engine[0].u_grow.pass}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
     .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
     .peel_slot_busy  ({g_engine[1].u_peel.slot_busy, g_engine[0].u_peel.slot_busy}),
@@ -891,6 +894,7 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_peel_rsp({uf_if[1].peel_rsp, uf_if[0].peel_rsp}),
     .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
     .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
+    .uf_head_pass({g_engine[1].u_uf.u_commit.head_req.pass, g_engine[0].u_uf.u_commit.head_req.pass}),
     .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
     .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),
     .uf_side_stale({g_engine[1].u_uf.u_commit.stale, g_engine[0].u_uf.u_commit.stale}),
