@@ -246,11 +246,12 @@ the entries commit in table order. Defect, union and boundary requests
 commit one per cycle at the head of the table, as the commit stage is the
 only writer of roots and new members. A find at the head commits together
 with the finds behind it, up to one per port, as long as each of them has
-reached its root, because a group of finds writes nothing. ``cq_grow`` keeps
-the kinds apart (defects while loading, finds in a pass, unions and boundary
-requests in the union phase, finds only on the peel port), so up to five
-finds are accepted in one cycle and unions commit one per cycle. A mix of kinds gives the same
-responses at a lower rate. On an idle table a find answers 7 cycles after it
+reached its root, because a group of finds writes nothing. ``cq_grow`` sends
+defects while loading and mixes the finds of a pass with the unions and
+boundary requests of its step (section 6.2.1), while the peel port sends
+finds only. Up to five finds are accepted in one cycle and unions commit one
+per cycle, and a union at the head holds the finds behind it until it
+commits. On an idle table a find answers 7 cycles after it
 is accepted when it names a root, and 4 cycles more for every link it
 follows. A request that has to wait for a walker answers later by the
 cycles it waits after its first offer.
@@ -490,16 +491,21 @@ port and graph query port and sends at most one edge token per cycle to the
 support table. The boundary FIFO hands out up to four vertices per cycle.
 Every popped group is sorted, so lane 0 takes the lowest address, and a
 group is handed over only when every lane it needs can take its vertex.
-The defect load deals defects to the lanes in turn, and the union phase
-hands out up to four fusion events per cycle in store order. Collectors put
+The defect load deals defects to the lanes in turn, and fusion events leave
+the store while their pass runs, up to four per cycle in store order. A lane
+takes a fusion event before a popped vertex. Collectors put
 the survivors of each group and the joined members of each event group back
-into that order before they re-enter the boundary FIFO. The fusion store
+into that order before they re-enter the boundary FIFO. A collector pairs
+each group with the next result of every lane the group names, so a group
+is handed over only while its collector has room for one more group as well
+as credit in each of its lanes. Groups of one lane each can otherwise fill
+the group FIFO of eight while every lane still has credit. The fusion store
 takes the events of one cycle together, in lane order, or drops them
 together and flags the pass for the recovery scan.
 
-``cq_grow`` itself holds the step control. Its state machine, the step
-number, the active, survivor and remaining counts and the overflow flag
-decide what the lanes do in each phase. ``cq_grow_datapath`` contains the
+``cq_grow`` itself holds the step control. Its state machine, the step and
+pass numbers, the active count, the take limits, the tail flags and the
+overflow flag decide what the lanes do in each phase. ``cq_grow_datapath`` contains the
 lanes, the dispatch of vertex and event groups, the support table, the
 collectors, the boundary FIFO and the fusion store, and reports counts and
 idle flags back to the step control. The modules of ``cq_grow`` are listed
@@ -774,9 +780,11 @@ for clearing the words. The units of peeling are listed below.
 -----------------
 
 A decode of one graph runs through the states of ``cq_grow`` listed below.
-A growth pass is one pass phase, one union phase and one check, and growth
-ends in a check that finds no active cluster. A pass applies one growth step,
-or several when they are collapsed (section 6.2.2).
+A growth step is one pass, and the unions of the step commit behind the
+fills of its pass. The next pass starts at the step fence of section 6.2.1.
+A pass applies one growth step, or several when they are collapsed (section
+6.2.2). Growth ends at the last response of a step that leaves no active
+cluster or has pushed back no vertex.
 
 .. list-table:: Growth states
    :header-rows: 1
@@ -789,16 +797,16 @@ or several when they are collapsed (section 6.2.2).
    * - ``ST_PASS``
      - the boundary FIFO is popped, up to four vertices per cycle. Each
        lane finds the cluster of its vertex and sends the edge tokens of the
-       vertex to the support table. The pass ends when the lanes, the
-       support table and the collectors are empty.
-   * - ``ST_UNION``
-     - fusion events leave the store, up to four per cycle, as union and
-       boundary requests
+       vertex to the support table. Fusion events leave the store as union
+       and boundary requests as soon as their fills are known.
+   * - ``ST_FENCE``
+     - the pass has taken its last vertex. Its tokens, results and links
+       drain, and the first groups of the next pass wait in the dispatch
+       buffers. The first fence follows the load.
    * - ``ST_SCAN``
-     - recovery scan after a fusion store overflow
-   * - ``ST_CHECK``
-     - waits for the last root-table responses and joined members, then
-       starts the next pass or ends growth
+     - recovery scan after a fusion store overflow, unions running beside it
+   * - ``ST_DRAIN``
+     - no pass follows. The last responses return, then ``done``.
 
 6.1 Growth schedule profile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1516,11 +1524,11 @@ pass, no planned change shortens the popping part of a pass.
 6.2 Planned growth and release schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine. Of it the pass tags of
-the root table (section 6.2.1), the collapsed steps (section 6.2.2) and the
-release during peeling (section 6.2.4) are built. The rest of this document
-describes the built design, and the figures of section 6.1 were measured
-before these changes. The figures that this section takes from
+This section gives the planned schedule of the engine. Of it the
+overlapped step and the pass tags of the root table (section 6.2.1), the
+collapsed steps (section 6.2.2) and the release during peeling (section
+6.2.4) are built. The shorter dispatch of section 6.2.5 is not built. The figures of section 6.1 were
+measured before these changes. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
 were not derived again. In the planned schedule a growth step is one
@@ -1589,11 +1597,17 @@ shorten the chain. Hence ``G <= G_MAX = 4*(d-1)``, which is 64 at
 most ``G`` passes, and the checker asserts ``passes <= G <= G_MAX``, well
 below the 256 values of the tag.
 
-``cq_grow`` still runs the present strict phases, in which every find of
-pass ``s`` commits before the first union of step ``s``. A find of pass
-``s`` then never meets a word tagged ``s``, so the tags change no response.
-A union of step ``s`` drops a halving write over a word that an earlier
-union of the step tagged, which changes only the shape of the tree.
+The requests carry their pass as follows. A vertex taken by pass ``s``
+is handed to a lane either in pass ``s`` or, when it was popped ahead of
+the fence, in the cycle the fence opens, and the find takes ``s`` in both
+cases. The fence of step ``s`` opens only when no token, result, event or
+link of step ``s`` remains, and the tokens of pass ``s+1`` wait for the
+last response of step ``s``. Events of one step only are therefore in
+flight at any time, and a union or boundary request takes the pass
+register of ``cq_grow`` when a lane loads it. ``cq_grow_check`` follows
+every popped group to the finds of its vertices and counts the fusion
+events in flight, and asserts both rules (``find_carries_its_pass``,
+``link_carries_its_pass``, ``events_of_one_pass``).
 
 The commit stage, the walkers and the finished sides apply the rules below,
 and peel finds ignore the tags. A commit needs one compare of ``pass_tag``
@@ -1696,28 +1710,40 @@ known. When the active count is zero or no vertex was pushed back in step
 ``s``, growth ends. Pops stop, the vertices taken are dropped, ``G`` keeps its
 value, and ``done`` follows the responses of the finds already accepted.
 Otherwise the step count rises by ``k`` in that cycle. The states of
-``cq_grow`` in the planned schedule are listed below. ``ST_UNION`` and
-``ST_CHECK`` are removed.
+``cq_grow`` are those of section 6, and the registers of its step control
+are listed below.
 
-.. list-table:: Growth states of the planned schedule
+.. list-table:: Step control registers of ``cq_grow``
    :header-rows: 1
-   :widths: 18 82
+   :widths: 22 78
 
-   * - State
-     - Work
-   * - ``ST_LOAD``
-     - defects enter the boundary FIFO and the root table, one per cycle
-   * - ``ST_PASS``
-     - pops, finds and tokens of one pass, and the unions of its step as its
-       fills leave the support table
-   * - ``ST_FENCE``
-     - the pass has taken its last vertex. Its tokens, results and links
-       drain, and the first groups of the next pass wait in the dispatch
-       buffers.
-   * - ``ST_SCAN``
-     - recovery scan after a fusion store overflow, unions running beside it
-   * - ``ST_DRAIN``
-     - no pass follows. The last responses return, then ``done``.
+   * - Register
+     - Content
+   * - ``step``
+     - step count ``G``, raised by ``step_increment`` at the last response
+       of a step that growth continues after
+   * - ``pass``
+     - number of the pass that runs, raised at every fence. Finds carry
+       ``pass`` and, in the cycle the fence opens, ``pass + 1``. Unions and
+       boundary requests carry ``pass``.
+   * - ``pass_remaining``
+     - vertices the running pass still has to take
+   * - ``next_remaining``
+     - vertices pushed for the next pass and not yet pre-popped
+   * - ``scan_remaining``
+     - vertices the recovery scan still has to take
+   * - ``union_tail``
+     - set at the fence until the last response of the step before the
+       pass
+   * - ``join_tail``
+     - set from that response until the join collector is empty. Tokens and
+       survivors are held while either tail is set, and every push of a
+       tail counts for the running pass.
+   * - ``overflow``
+     - set by a dropped event group, cleared at the end of the scan
+
+The defect load is handled as step 0. Its fence needs every defect request
+accepted, and its last response is the answer to the last defect request.
 
 The cycles that stay per pass are listed below, from the grant of the last
 token of pass ``s`` in cycle ``T`` to the first token of pass ``s+1``. They
@@ -1804,10 +1830,9 @@ cluster and changes nothing.
 6.2.2 Collapsed steps
 ^^^^^^^^^^^^^^^^^^^^^
 
-The collapsed steps are built on the strict-phase schedule of section 6
-(``ST_PASS``, ``ST_UNION``, ``ST_CHECK``). When every non-full edge of every
-active cluster needs at least ``k`` more steps to fill, one pass applies
-``k`` steps. The step count rises by ``k`` when the pass starts, and every
+When every non-full edge of every active cluster needs at least ``k`` more
+steps to fill, one pass applies ``k`` steps. The step count rises by ``k``
+at the start of the pass, and every
 token of an active vertex adds ``k`` half-steps to its edge, with support
 saturating at full. ``G`` and ``edge_if.steps`` therefore count steps, not
 passes. No edge fills in the first ``k-1`` of these steps, so no union and
@@ -1829,6 +1854,14 @@ Scan tokens give no need. A first-end value is never below the value of the
 second end of the same edge. An edge that its second token fills keeps the
 value of its first token in ``m``, so ``m`` is at most the minimum need over
 the edges that stay open, which can only make ``k`` smaller.
+
+A pass starts for ``cq_grow_collapse`` (``pass_begin``) with the step
+rise of section 6.2.1, in the cycle of the last union or boundary response
+of the step before, and not at the fence. The decision for pass ``s+1`` is
+therefore taken only once every fusion of step ``s`` has answered, and no
+collapse can span a step whose unions are still leaving the store. The
+tokens of pass ``s+1`` are held until the rise, so each of them grows by the
+``k`` of its own pass.
 
 ``k`` of the first pass of a decode is 1. ``k`` of pass ``s+1`` is ``m`` of
 pass ``s`` when no union or boundary response of step ``s`` reported an
@@ -1858,18 +1891,21 @@ The registers of ``cq_grow_collapse`` are listed below.
    * - ``single``
      - 1
      - Set at the start of a decode and by every union or boundary response
-       with an active root, cleared at the start of a pass. A response in
-       the cycle that starts a pass counts for the new step.
+       with an active root, cleared at the start of a pass. The response
+       in the cycle that starts a pass is the last of the step before, so it
+       counts for the decision taken in that cycle.
    * - ``pass_steps`` (``k``)
      - 4
      - Loaded at the start of every pass with ``next_steps``, which is 1
-       while ``single`` is set and ``need_min`` otherwise. ``cq_grow`` adds
+       while ``single`` is set or a response of the cycle reports an active
+       root, and ``need_min`` otherwise. ``cq_grow`` adds
        ``next_steps`` to the step count in the same cycle.
 
 The need of a bank leaves a register one cycle after the update, and
 ``need_min`` takes it one cycle later. ``m`` is therefore complete two cycles
-after the last token of a pass is updated, which the strict-phase schedule
-meets with many cycles to spare. The edge cases are listed below.
+after the last token of a pass is updated. The fence waits for the support
+table to be empty and the step rise follows the fence by at least one
+cycle, so ``m`` is complete at the rise. The edge cases are listed below.
 
 .. list-table:: Collapsed steps by edge
    :header-rows: 1

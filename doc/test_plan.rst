@@ -909,7 +909,7 @@ The cover points are listed below.
        room.
    * - ``cover_grow_overflow_recovered``
      - A recovery scan that followed a fusion store overflow ends and growth
-       returns to the union phase.
+       returns to the fence.
    * - ``cover_grow_collapsed_step``
      - A growth pass applies more than one step (``k > 1``), seen as a rise
        of ``edge_if.steps`` by more than one.
@@ -1014,6 +1014,11 @@ The cover points are listed below.
      - A union of the recovery scan finds both operands in one cluster, so
        both of its sides end at one root. Every union that commits from the
        start of the scan to the next pass counts as a union of the scan.
+   * - ``cover_uf_union_in_pass``
+     - A union commits while growth is in ``ST_PASS`` with the pass that
+       the union carries, so the pass that made its fusion event is still
+       popping or running finds. A union of the union tail, which commits
+       in the next pass, does not count.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.

@@ -65,6 +65,7 @@ module cq_cover_points
     input logic         [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp_valid,
     input cq_uf_rsp_t   [GRAPHS-1:0][  GROW_LANES-1:0] uf_rsp,
     input logic         [GRAPHS-1:0][             3:0] grow_state,
+    input logic         [GRAPHS-1:0][      PASS_W-1:0] grow_pass,
     input logic         [GRAPHS-1:0]                   event_push_valid,
     input logic         [GRAPHS-1:0]                   event_push_ready,
 
@@ -107,6 +108,7 @@ module cq_cover_points
     input cq_uf_rsp_t [GRAPHS-1:0]                 uf_peel_rsp,
     input logic       [GRAPHS-1:0]                 uf_head_valid,
     input cq_uf_op_e  [GRAPHS-1:0]                 uf_head_op,
+    input logic       [GRAPHS-1:0][      PASS_W-1:0] uf_head_pass,
     input logic       [GRAPHS-1:0]                 uf_head_commit,
     input logic       [GRAPHS-1:0][1:0][VERTEX_W-1:0]
                                                    uf_head_vertex,
@@ -125,7 +127,7 @@ module cq_cover_points
 
   // Phase encodings of cq_grow, as in cq_grow_check
   localparam logic [3:0] GrowStatePass = 4'd5;
-  localparam logic [3:0] GrowStateUnion = 4'd6;
+  localparam logic [3:0] GrowStateFence = 4'd6;
   localparam logic [3:0] GrowStateScan = 4'd7;
   localparam int StallCountW = 8;
   localparam int OutputStallCycles = 100;
@@ -452,8 +454,7 @@ module cq_cover_points
     assign scan_waits[g]        = grow_state[g] == GrowStateScan && !grow_token_enable[g]
         && reads != '0;
 
-    // An overflow counts as recovered once its scan hands back to the union
-    // phase
+    // An overflow counts as recovered once its scan hands back to the fence
     logic scan_seen;
 
     always_ff @(posedge clk) begin
@@ -461,7 +462,7 @@ module cq_cover_points
       else if (overflow_scan[g]) scan_seen <= 1'b1;
     end
 
-    assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateUnion;
+    assign overflow_recovered[g] = scan_seen && grow_state[g] == GrowStateFence;
 
     // The step count restarts at zero with each decode, so only a rise
     // counts
@@ -713,6 +714,7 @@ module cq_cover_points
   logic [GRAPHS-1:0] uf_union_forward;
   logic [GRAPHS-1:0] uf_peel_lane_bank;
   logic [GRAPHS-1:0] uf_union_repeated;
+  logic [GRAPHS-1:0] uf_union_in_pass;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
     logic [GROW_LANES-1:0]               lane_fire;
@@ -803,6 +805,8 @@ module cq_cover_points
     assign uf_union_repeated[g] = (scan_unions || grow_state[g] == GrowStateScan)
         && uf_head_commit[g] && uf_head_op[g] == UF_UNION
         && uf_head_vertex[g][0] == uf_head_vertex[g][1];
+    assign uf_union_in_pass[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION
+        && grow_state[g] == GrowStatePass && uf_head_pass[g] == grow_pass[g];
   end
 
   cover_uf_two_lanes_one_bank :
@@ -831,6 +835,8 @@ module cq_cover_points
 
   cover_uf_union_repeated :
   cover property (|uf_union_repeated);
+  cover_uf_union_in_pass :
+  cover property (|uf_union_in_pass);
 
   // ===========================================================================
   // Frames and output
@@ -897,6 +903,7 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_rsp_valid({uf_if[1].lane_rsp_valid, uf_if[0].lane_rsp_valid}),
     .uf_rsp({uf_if[1].lane_rsp, uf_if[0].lane_rsp}),
     .grow_state({g_engine[1].u_grow.state, g_engine[0].u_grow.state}),
+    .grow_pass({g_engine[1].u_grow.pass, g_engine[0].u_grow.pass}),
     .event_push_valid({g_engine[1].u_grow.event_push_valid, g_engine[0].u_grow.event_push_valid}),
     .event_push_ready({g_engine[1].u_grow.event_push_ready, g_engine[0].u_grow.event_push_ready}),
     .peel_slot_busy  ({g_engine[1].u_peel.slot_busy, g_engine[0].u_peel.slot_busy}),
@@ -945,6 +952,7 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_peel_rsp({uf_if[1].peel_rsp, uf_if[0].peel_rsp}),
     .uf_head_valid({g_engine[1].u_uf.u_commit.head_valid, g_engine[0].u_uf.u_commit.head_valid}),
     .uf_head_op({g_engine[1].u_uf.u_commit.head_req.op, g_engine[0].u_uf.u_commit.head_req.op}),
+    .uf_head_pass({g_engine[1].u_uf.u_commit.head_req.pass, g_engine[0].u_uf.u_commit.head_req.pass}),
     .uf_head_commit({g_engine[1].u_uf.u_commit.commit, g_engine[0].u_uf.u_commit.commit}),
     .uf_head_vertex({g_engine[1].u_uf.u_commit.side_vertex, g_engine[0].u_uf.u_commit.side_vertex}),
     .uf_side_done({g_engine[1].u_uf.u_commit.side_done, g_engine[0].u_uf.u_commit.side_done}),

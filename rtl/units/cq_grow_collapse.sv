@@ -47,10 +47,10 @@ module cq_grow_collapse
   cq_pass_steps_t need_min;
   logic           single;
 
-  assign next_steps = single ? cq_pass_steps_t'(1) : need_min;
+  // The pass begins with the last response of the step before, so that
+  // response still counts for the decision it is part of
+  assign next_steps = (single || root_reported) ? cq_pass_steps_t'(1) : need_min;
 
-  // A response in the cycle of pass_begin is kept for the new step, which
-  // can only make the next pass shorter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       need_min   <= cq_pass_steps_t'(PASS_STEPS_MAX);
@@ -65,7 +65,8 @@ module cq_grow_collapse
       end
 
       if (decode_begin) single <= 1'b1;
-      else single <= root_reported || (single && !pass_begin);
+      else if (pass_begin) single <= 1'b0;
+      else if (root_reported) single <= 1'b1;
     end
   end
 

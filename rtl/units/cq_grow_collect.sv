@@ -9,6 +9,7 @@ module cq_grow_collect #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     // a group handed to lanes, one item per set bit
     input  logic             group_valid,
@@ -40,15 +41,20 @@ module cq_grow_collect #(
   count_t [LANES-1:0]          outstanding;
   logic                        out_fire;
   logic                        group_pop_ready;
-
-  // Credits bound every FIFO below, so their push_ready and counts are only
-  // watched by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                        group_push_ready;
+  logic                        live_n;
+
+  // Credits bound the result FIFOs below, so their push_ready and the counts
+  // are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   count_t                      group_count;
   logic   [LANES-1:0]          result_push_ready;
   count_t [LANES-1:0]          result_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Groups whose items will never come are dropped by holding the FIFOs in
+  // reset
+  assign live_n = rst_n && !clear;
 
   // ===========================================================================
   // Group order
@@ -59,7 +65,7 @@ module cq_grow_collect #(
       .DEPTH(DEPTH)
   ) u_group (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (live_n),
       .push_valid(group_valid),
       .push_ready(group_push_ready),
       .push_data (group_lanes),
@@ -79,7 +85,7 @@ module cq_grow_collect #(
         .DEPTH(DEPTH)
     ) u_result (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (live_n),
         .push_valid(item_valid[lane]),
         .push_ready(result_push_ready[lane]),
         .push_data ({item_push[lane], item_data[lane]}),
@@ -91,10 +97,12 @@ module cq_grow_collect #(
 
     assign out_push[lane]  = group_head[lane] && result_pop_data[lane][WIDTH];
     assign out_data[lane]  = result_pop_data[lane][WIDTH-1:0];
-    assign lane_room[lane] = (outstanding[lane] != count_t'(DEPTH));
+    // Groups of one lane each can fill the group FIFO while every lane still
+    // has credit, so a lane also needs room for a new group
+    assign lane_room[lane] = (outstanding[lane] != count_t'(DEPTH)) && group_push_ready;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!live_n) begin
         outstanding[lane] <= '0;
       end else begin
         outstanding[lane] <= outstanding[lane] + count_t'(group_valid && group_lanes[lane])
