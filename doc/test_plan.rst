@@ -881,8 +881,9 @@ builds it is bound to ``cq_top`` and to the engine and root table bench
 wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register, fusion queue
 handshake, edge tokens, popped groups, steps per pass and support bank
-updates of ``cq_grow``, the head of the commit stage of ``cq_uf``, the tree
-slots and stream end of ``cq_peel`` and the record head of ``cq_frame``.
+updates of ``cq_grow``, the head of the commit stage, walkers and request
+entries of ``cq_uf``, the tree slots and stream end of ``cq_peel`` and the
+record head of ``cq_frame``.
 The cover points are listed below.
 
 .. list-table:: Cover points
@@ -1019,6 +1020,13 @@ The cover points are listed below.
        the union carries, so the pass that made its fusion event is still
        popping or running finds. A union of the union tail, which commits
        in the next pass, does not count.
+   * - ``cover_uf_find_takes_union``
+     - A walker of a growth find of pass ``s+1`` takes the commit of a
+       union of step ``s`` in place of its read.
+   * - ``cover_uf_side_stays_tagged``
+     - A finished growth-find side sees its end written as a child tagged
+       with its pass and stays there, on a lane other than that of the
+       union.
    * - ``cover_toggle_same_word``
      - One graph toggles the same record word of the same round in two
        consecutive cycles.
@@ -1045,36 +1053,19 @@ confirm them are listed below with the engine tests that hit each one.
      - ``engine_overflow_overlap``
    * - ``cover_peel_release_in_flight``
      - ``engine_late_pop_link``, ``engine_first_decode_d17``
+   * - ``cover_uf_find_takes_union``
+     - ``engine_fence_union_tail``
+   * - ``cover_uf_side_stays_tagged``
+     - ``engine_late_pop_link``
 
 ``engine_release_reach`` does not hit ``cover_peel_release_in_flight``. Its
 deep cluster holds the last defect of the stream and reaches three layers
 below it, so the count of final layers stays at 0 until the stream has
 ended.
 
-Two further points need a growth find and a union of one step to meet in
-the root table, which only the overlapped step of architecture section
-6.2.1 brings about. Growth still runs its pass, union phase and check one
-after another, so no engine or top-level run can hit them, and they are not
-part of ``cq_cover_points``. Until the overlapped step is built,
-``engine_fence_union_tail`` and ``engine_late_pop_link`` check the records,
-``G`` and the release only. The two points are listed below.
-
-.. list-table:: Cover points of the overlapped step
-   :header-rows: 1
-   :widths: 38 32 30
-
-   * - Cover point
-     - Hit when
-     - Test
-   * - ``cover_uf_find_takes_union``
-     - A walker of a growth find of pass ``s+1`` takes the commit of a
-       union of step ``s`` in place of its read.
-     - ``engine_fence_union_tail``
-   * - ``cover_uf_side_stays_tagged``
-     - A finished growth-find side sees its end written as a child tagged
-       with its pass and stays there, on a lane other than that of the
-       union.
-     - ``engine_late_pop_link``
+``cover_uf_find_takes_union`` and ``cover_uf_side_stays_tagged`` need a
+growth find and a union of one step to meet in the root table, which the
+overlapped step of architecture section 6.2.1 brings about.
 
 ``cover_fusion_overflow_scan`` and ``cover_peel_tree_out_of_order`` also
 cover the overflow of ``engine_overflow_overlap`` and the short tree of

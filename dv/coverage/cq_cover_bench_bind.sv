@@ -107,7 +107,15 @@ bind engine_wrap cq_cover_points u_cover_points (
     .uf_side_state({g_engine[1].u_uf.side_state, g_engine[0].u_uf.side_state}),
     .uf_side_given({g_engine[1].u_uf.side_given, g_engine[0].u_uf.side_given}),
     .uf_side_vertex({g_engine[1].u_uf.side_vertex, g_engine[0].u_uf.side_vertex}),
-    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes})
+    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes}),
+    .uf_walker_pass  ({g_engine[1].u_uf.walker_pass, g_engine[0].u_uf.walker_pass}),
+    .uf_walker_busy  ({g_engine[1].u_uf.walker_busy, g_engine[0].u_uf.walker_busy}),
+    .uf_walker_vertex({g_engine[1].u_uf.walker_current, g_engine[0].u_uf.walker_current}),
+    .uf_walker_found ({g_engine[1].u_uf.walker_found, g_engine[0].u_uf.walker_found}),
+    .uf_walker_end   ({g_engine[1].u_uf.walker_end, g_engine[0].u_uf.walker_end}),
+    .uf_entry_pass   ({g_engine[1].u_uf.entry_pass, g_engine[0].u_uf.entry_pass}),
+    .uf_entry_port   ({g_engine[1].u_uf.entry_port, g_engine[0].u_uf.entry_port}),
+    .uf_head         ({g_engine[1].u_uf.head, g_engine[0].u_uf.head})
 );
 
 // The uf bench drives one root table as graph 0
@@ -203,5 +211,13 @@ bind uf_wrap cq_cover_points u_cover_points (
     .uf_side_state    ({{$bits(u_uf.side_state) {1'b0}}, u_uf.side_state}),
     .uf_side_given    ({{$bits(u_uf.side_given) {1'b0}}, u_uf.side_given}),
     .uf_side_vertex   ({{$bits(u_uf.side_vertex) {1'b0}}, u_uf.side_vertex}),
-    .uf_writes        ({{$bits(u_uf.writes) {1'b0}}, u_uf.writes})
+    .uf_writes        ({{$bits(u_uf.writes) {1'b0}}, u_uf.writes}),
+    .uf_walker_pass   ({{$bits(u_uf.walker_pass) {1'b0}}, u_uf.walker_pass}),
+    .uf_walker_busy   ({{$bits(u_uf.walker_busy) {1'b0}}, u_uf.walker_busy}),
+    .uf_walker_vertex ({{$bits(u_uf.walker_current) {1'b0}}, u_uf.walker_current}),
+    .uf_walker_found  ({{$bits(u_uf.walker_found) {1'b0}}, u_uf.walker_found}),
+    .uf_walker_end    ({{$bits(u_uf.walker_end) {1'b0}}, u_uf.walker_end}),
+    .uf_entry_pass    ({{$bits(u_uf.entry_pass) {1'b0}}, u_uf.entry_pass}),
+    .uf_entry_port    ({{$bits(u_uf.entry_port) {1'b0}}, u_uf.entry_port}),
+    .uf_head          ({{$bits(u_uf.head) {1'b0}}, u_uf.head})
 );

@@ -121,7 +121,19 @@ module cq_cover_points
                                                    uf_side_given,
     input logic       [GRAPHS-1:0][cq_uf_pkg::UF_SIDE_COUNT-1:0][VERTEX_W-1:0]
                                                    uf_side_vertex,
-    input cq_uf_pkg::cq_uf_write_t [GRAPHS-1:0][1:0] uf_writes
+    input cq_uf_pkg::cq_uf_write_t [GRAPHS-1:0][1:0] uf_writes,
+
+    // root table walkers and request entries
+    input cq_uf_pkg::cq_uf_pass_t [GRAPHS-1:0][   cq_uf_pkg::UF_POOL-1:0] uf_walker_pass,
+    input logic                   [GRAPHS-1:0][   cq_uf_pkg::UF_POOL-1:0] uf_walker_busy,
+    input logic                   [GRAPHS-1:0][   cq_uf_pkg::UF_POOL-1:0][VERTEX_W-1:0]
+                                                                          uf_walker_vertex,
+    input logic                   [GRAPHS-1:0][   cq_uf_pkg::UF_POOL-1:0] uf_walker_found,
+    input logic                   [GRAPHS-1:0][   cq_uf_pkg::UF_POOL-1:0] uf_walker_end,
+    input cq_uf_pkg::cq_uf_pass_t [GRAPHS-1:0][cq_uf_pkg::UF_ENTRIES-1:0] uf_entry_pass,
+    input logic                   [GRAPHS-1:0][cq_uf_pkg::UF_ENTRIES-1:0][cq_uf_pkg::UF_PORT_W-1:0]
+                                                                          uf_entry_port,
+    input logic                   [GRAPHS-1:0][cq_uf_pkg::UF_ENTRY_W-1:0] uf_head
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -715,6 +727,8 @@ module cq_cover_points
   logic [GRAPHS-1:0] uf_peel_lane_bank;
   logic [GRAPHS-1:0] uf_union_repeated;
   logic [GRAPHS-1:0] uf_union_in_pass;
+  logic [GRAPHS-1:0] uf_find_takes_union;
+  logic [GRAPHS-1:0] uf_side_stays_tagged;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_uf
     logic [GROW_LANES-1:0]               lane_fire;
@@ -807,6 +821,60 @@ module cq_cover_points
         && uf_head_vertex[g][0] == uf_head_vertex[g][1];
     assign uf_union_in_pass[g] = uf_head_commit[g] && uf_head_op[g] == UF_UNION
         && grow_state[g] == GrowStatePass && uf_head_pass[g] == grow_pass[g];
+
+    // -------------------------------------------------------------------------
+    // Union writes met by growth finds
+    // -------------------------------------------------------------------------
+    // The write slots hold the commit of the cycle before, or the second slot
+    // of a split commit, so their source is only taken at a commit.
+    localparam int Walkers = cq_uf_pkg::UF_POOL;
+
+    logic                                                union_written;
+    logic                   [cq_uf_pkg::UF_PORT_W-1:0] union_port;
+    logic                   [             Walkers-1:0] walker_holding;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        union_written  <= 1'b0;
+        walker_holding <= '0;
+      end else begin
+        if (uf_head_commit[g]) union_written <= uf_head_op[g] == UF_UNION;
+        walker_holding <= uf_walker_found[g] & ~uf_walker_end[g];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (uf_head_commit[g]) union_port <= uf_entry_port[g][uf_head[g]];
+    end
+
+    // A walker that holds its end follows the writes without reading, so
+    // only a walker with a read to come or in flight takes one in its place
+    always_comb begin
+      uf_find_takes_union[g]  = 1'b0;
+      uf_side_stays_tagged[g] = 1'b0;
+      for (int slot = 0; slot < 2; slot++) begin
+        cq_uf_pkg::cq_uf_write_t write;
+        write = uf_writes[g][slot];
+        for (int walker = 0; walker < Walkers; walker++) begin
+          if (union_written && write.valid && uf_walker_busy[g][walker] && !walker_holding[walker]
+              && uf_walker_pass[g][walker].growth && write.addr == uf_walker_vertex[g][walker]
+              && PASS_W'(write.word.pass_tag + 1'b1) == uf_walker_pass[g][walker].pass) begin
+            uf_find_takes_union[g] = 1'b1;
+          end
+        end
+        for (int side = 0; side < cq_uf_pkg::UF_SIDE_COUNT; side++) begin
+          int entry;
+          entry = side / cq_uf_pkg::UF_SIDES;
+          if (union_written && write.valid && !write.word.root
+              && uf_side_state[g][side] == cq_uf_pkg::SIDE_DONE
+              && uf_entry_pass[g][entry].growth && write.addr == uf_side_vertex[g][side]
+              && write.word.pass_tag == uf_entry_pass[g][entry].pass
+              && uf_entry_port[g][entry] != union_port) begin
+            uf_side_stays_tagged[g] = 1'b1;
+          end
+        end
+      end
+    end
   end
 
   cover_uf_two_lanes_one_bank :
@@ -837,6 +905,12 @@ module cq_cover_points
   cover property (|uf_union_repeated);
   cover_uf_union_in_pass :
   cover property (|uf_union_in_pass);
+
+  cover_uf_find_takes_union :
+  cover property (|uf_find_takes_union);
+
+  cover_uf_side_stays_tagged :
+  cover property (|uf_side_stays_tagged);
 
   // ===========================================================================
   // Frames and output
@@ -961,5 +1035,13 @@ bind cq_top cq_cover_points u_cover_points (
     .uf_side_state({g_engine[1].u_uf.side_state, g_engine[0].u_uf.side_state}),
     .uf_side_given({g_engine[1].u_uf.side_given, g_engine[0].u_uf.side_given}),
     .uf_side_vertex({g_engine[1].u_uf.side_vertex, g_engine[0].u_uf.side_vertex}),
-    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes})
+    .uf_writes({g_engine[1].u_uf.writes, g_engine[0].u_uf.writes}),
+    .uf_walker_pass  ({g_engine[1].u_uf.walker_pass, g_engine[0].u_uf.walker_pass}),
+    .uf_walker_busy  ({g_engine[1].u_uf.walker_busy, g_engine[0].u_uf.walker_busy}),
+    .uf_walker_vertex({g_engine[1].u_uf.walker_current, g_engine[0].u_uf.walker_current}),
+    .uf_walker_found ({g_engine[1].u_uf.walker_found, g_engine[0].u_uf.walker_found}),
+    .uf_walker_end   ({g_engine[1].u_uf.walker_end, g_engine[0].u_uf.walker_end}),
+    .uf_entry_pass   ({g_engine[1].u_uf.entry_pass, g_engine[0].u_uf.entry_pass}),
+    .uf_entry_port   ({g_engine[1].u_uf.entry_port, g_engine[0].u_uf.entry_port}),
+    .uf_head         ({g_engine[1].u_uf.head, g_engine[0].u_uf.head})
 );
