@@ -171,11 +171,21 @@ set. The geometry of each kind of window is listed below.
      - ``TOP_OPEN_CARRY``
      - all layers
 
+A window is dispatched as soon as its last slice is allocated and the
+window is formed, whether or not the pool copy of that slice has landed.
+The stream reads the layers in order and holds each read until the loaded
+count of the ring covers the slice. Carries are applied to layer 0 as it is
+read, so a carry into a slice can never land ahead of its copy. This
+matters for an epoch closure formed on the allocation of the first slice
+of the new epoch, whose carries flip that slice.
+
 The engine unit pulses ``done`` once when it has finished with the
 decode, after every request it made has completed. The next decode of a
 graph starts only after its peel is done, because peeling reads the
-support table and the root table of the decode it peels. Vertex layers are
-relative to the window.
+support table and the root table of the decode it peels. ``cq_grow``
+clears both tables for the next decode as soon as that peel is done, so the
+first defect of the next decode is taken in the cycle after its geometry
+arrives (section 6.2.5). Vertex layers are relative to the window.
 
 3.4 Graph queries
 ~~~~~~~~~~~~~~~~~
@@ -464,10 +474,18 @@ below.
    * - ``steps``
      - grow to peel
      - ``G``
+   * - ``done``
+     - peel to grow
+     - pulses with the ``done`` of ``cq_peel``, after which the peel reads
+       neither table of the decode
 
-Lookups are made only while ``cq_grow`` is idle after the ``done`` of the
-decode being peeled and before the next decode starts. ``cq_grow`` holds
-``req_ready`` high at exactly those times and low at every other time.
+Lookups are made only after the growth ``done`` of the decode being peeled
+and before the peel ``done``. ``cq_grow`` holds ``req_ready`` high from its
+own ``done`` until the support generation advances and low at every other
+time. The generation advances once the peel ``done`` has been seen and the
+root table and the scrub allow it, which is usually a few cycles later and
+well before the next decode is dispatched. The checker asserts that no
+lookup is accepted after the peel ``done``.
 Responses cannot be stalled. ``cq_grow`` answers every lookup exactly
 ``EDGE_LOOKUP_LATENCY`` (3) cycles after acceptance and takes one vertex
 per cycle. ``cq_peel`` must not rely on the fixed latency. It keeps at most
@@ -1918,36 +1936,69 @@ layer ``j`` is queued after the count has passed ``j``.
 6.2.5 Dispatch
 ^^^^^^^^^^^^^^
 
-The 33 cycles from the acceptance of the last round to the first defect taken
-by growth pass through the descriptor queue, the copy of the last slice from
-the pool (six words), the loaded count of the ring, window formation,
-dispatch, the start of ``cq_grow`` (5 to 6 cycles by the profile) and the
-first ring read. Two parts can go.
+This part of the schedule is built. Before it, the path from the acceptance
+of the last round to the first defect taken by growth ran through the
+descriptor queue, the copy of the last slice from the pool (six words), the
+loaded count of the ring, window formation, dispatch, the start of
+``cq_grow`` and the first ring read. Two of these steps are now off that
+path.
 
-1. Dispatch waits for the last slice to be allocated and formed, not copied.
-   The defect stream reads layer ``n-1`` last and waits there until the loaded
-   count covers it. The stream reads at most one layer per cycle, so at w = 17
-   it reaches that layer 33 cycles or more after dispatch, when the copy has
-   landed.
-2. After the peel of the previous decode is done, ``cq_grow`` pulses
-   ``decode_start`` and advances the support generation while idle, once the
-   table and the scrub allow it. The first defect is then taken in the cycle
-   after the geometry arrives.
+1. ``cq_window`` dispatches a window once its last slice is allocated and
+   the window is formed, while the copy of that slice may still run. Each
+   layer read of the defect stream waits until the loaded count of the ring
+   covers its slice. The stream reads at most one layer per cycle, so a
+   window of 2w layers at w = 17 reaches its last layer well after the copy
+   has landed, and only short closures wait.
+2. ``cq_grow`` clears the root table and advances the support generation as
+   soon as the peel of the previous decode is done, while no window is yet
+   dispatched, and then waits for the geometry. The first defect is taken
+   in the cycle after the geometry arrives.
 
-Forming on allocation also lets an epoch closure form when the first slice of
-the new epoch is allocated, and the carries of that closure flip that slice.
-A carry write therefore waits until the loaded count of the ring covers its
-slice, so that it cannot land ahead of the copy. The second change ends the
-lookup window of section 3.6 at the early generation advance, and section 3.6
-will then state that ``req_ready`` is high from the ``done`` of the decode
-being peeled until the support generation advances.
+The idle and start states of ``cq_grow`` are listed below.
 
-The acceptance of the last round, the formation decision on its flags (final
-readout, epoch) and the first ring read stay. The two changes are estimated at
-about 12 cycles (5 of start and about 7 of copy) from the stage counts of the
-RTL, as the split of the 33 cycles was not measured. The 5 cycles of start
-are counted in growth by the profile and by ``make latency``, and they are
-saved only when the engine is idle at dispatch.
+.. list-table:: Idle and start states of cq_grow
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - State
+     - Action
+     - Next state
+   * - ``ST_IDLE``
+     - Lookups of the peel are taken (``req_ready`` high). The scrub runs.
+     - ``ST_START`` on the peel ``done``
+   * - ``ST_START``
+     - The scrub pauses unless its lap is due. ``decode_start`` pulses and
+       the generation advances once the root table is initialized and the
+       scrub pipeline is empty. ``req_ready`` is high until that cycle.
+     - ``ST_READY``, or ``ST_LOAD`` with the geometry when a defect beat is
+       already offered
+   * - ``ST_READY``
+     - The scrub runs. The geometry is taken from the first defect beat.
+     - ``ST_LOAD``
+
+After reset, ``cq_grow`` goes from the support table sweep straight to
+``ST_START``, because no decode is owed a peel. The peel ``done`` reaches
+``cq_grow`` on ``cq_edge_if`` (section 3.6).
+
+Forming on allocation also lets an epoch closure form when the first slice
+of the new epoch is allocated, and the carries of that closure flip that
+slice. The carries are not written into the ring. They are held until the
+next window is dispatched and applied to its layer 0 as that layer is read,
+and that read waits for the loaded count like any other, so a carry cannot
+land ahead of the copy of its slice. ``reconfig_closure_carry_d5`` reaches
+this case with the closure dispatched while the copy of that slice is in
+flight.
+
+The checker asserts the following on every top-level test:
+
+* no ring layer is read before its slice is loaded (``ring_read_loaded``),
+* no support table lookup is accepted after the peel ``done``
+  (``lookup_before_peel_done``), and ``decode_start`` follows that ``done``
+  (``start_after_peel``),
+* the window, the graph queries of both engines and the frame toggles read a
+  bank only while ``cq_cfg`` holds it locked (``cq_bank_use_check``).
+
+DISPATCH_FIGURES
 
 6.2.6 Estimated figures
 ^^^^^^^^^^^^^^^^^^^^^^^

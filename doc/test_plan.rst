@@ -151,6 +151,15 @@ also run in the coverage build.
      - Forty random banks armed under traffic, with windows from the
        accepted range, random weight classes, dead stabilizers and qubits,
        and some invalid banks.
+   * - ``reconfig_closure_carry_d5``
+     - 5
+     - Twelve activations, each arriving with the engines idle, so that the
+       epoch closure is formed and dispatched as the first slice of the new
+       epoch is allocated and its carries flip that slice while its pool
+       copy is still landing. Measurement errors on interior plaquettes in
+       the last old round make the closures carry, and the test fails if
+       none does. Every other activation round is a final readout, whose
+       window of one layer takes the carries.
    * - ``locked_bank_d5``
      - 5
      - Refused writes to the pending bank, the active window and

@@ -12,6 +12,7 @@ rtl/check/cq_status_check.sv
 rtl/check/cq_uf_check.sv
 rtl/check/cq_uf_pool_check.sv
 rtl/check/cq_window_check.sv
+rtl/check/cq_bank_use_check.sv
 rtl/check/cq_grow_check.sv
 rtl/check/cq_peel_check.sv
 rtl/check/cq_formal_props.sv

@@ -610,6 +610,64 @@ void reconfig_random_d5(Harness& h) {
   h.note(std::to_string(activations) + " activations, " + std::to_string(rejections) + " rejections");
 }
 
+// Epoch closures that carry into the first slice of the new epoch. The
+// engines are idle when the activation round arrives, so the closure is
+// formed and dispatched as that slice is allocated, while its pool copy is
+// still landing. Every other activation round is also a final readout, whose
+// window of one layer is formed on allocation as well and takes the carries
+// on its only layer.
+void reconfig_closure_carry_d5(Harness& h) {
+  power_up(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 32);
+  const double rate = 0.004;
+  noise.set_rates(rate, rate);
+  const int window = SUSTAIN_WINDOW_MIN[5];
+  uint32_t round = 3000;
+  int carrying = 0;
+
+  const auto decoded = h.model.on_decode;
+  h.model.on_decode = [&carrying, decoded](const cqm::Model::Decode& decode) {
+    decoded(decode);
+    if (decode.geometry.top == cqm::TOP_OPEN_CARRY && !decode.result.carries.empty()) carrying++;
+  };
+
+  // Interior plaquettes, one time edge below the open top
+  const std::vector<int> flips[2] = {
+      {h.patch.position(GRAPH_X, 1, 1), h.patch.position(GRAPH_X, 3, 0)},
+      {h.patch.position(GRAPH_Z, 2, 0), h.patch.position(GRAPH_Z, 2, 1)}};
+
+  send_segment(h, noise, round, 2 * window + 3);
+  for (int change = 0; change < 12; change++) {
+    wait_shadow_free(h, 100000);
+    cqm::Bank bank = h.default_bank(5, window);
+    random_classes(h, bank);
+    const uint32_t switch_round = round + 3 + static_cast<uint32_t>(change % 4);
+    arm(h, bank, switch_round);
+
+    noise.set_rates(0.0, 0.0);
+    while (round + 1 != switch_round) h.send_noisy(noise, round++, false);
+    noise.force_measurement_flips(GRAPH_X, flips[GRAPH_X]);
+    noise.force_measurement_flips(GRAPH_Z, flips[GRAPH_Z]);
+    h.send_noisy(noise, round++, false);
+
+    // engines idle, then the activation round at once
+    h.run_until([&h] { return h.source.idle(); }, 20000, "last round of the old epoch");
+    h.wait(3000);
+    h.set_next_slot(h.cycle());
+    noise.set_rates(rate, rate);
+    h.send_noisy(noise, round++, change % 2 == 0);
+    send_rounds(h, noise, round, 2 * window + change % 3);
+  }
+  send_segment(h, noise, round, 2 * window);
+  finish(h, 300000);
+  h.model.on_decode = decoded;
+
+  if (h.model.epoch() != 12) h.fail("expected 12 activations, epoch " + std::to_string(h.model.epoch()));
+  if (carrying == 0) h.fail("no epoch closure carried");
+  h.note(std::to_string(carrying) + " carrying epoch closures");
+}
+
 // Writes to a locked bank fail; the old bank is rewritten in the first
 // transfer after its last record leaves, with TREADY low
 void locked_bank_d5(Harness& h) {
@@ -1683,6 +1741,7 @@ const std::vector<TestCase>& test_list() {
       {"reconfig_distance_d5",     5,  110, 500000,  reconfig_distance_d5},
       {"backpressure_pool_d5",     5,  111, 800000,  backpressure_pool_d5},
       {"reconfig_random_d5",       5,  115, 900000,  reconfig_random_d5},
+      {"reconfig_closure_carry_d5", 5, 131, 900000,  reconfig_closure_carry_d5},
       {"locked_bank_d5",           5,  112, 500000,  locked_bank_d5},
       {"reset_mid_traffic_d5",     5,  113, 400000,  reset_mid_traffic_d5},
       {"arm_race_d5",              5,  114, 600000,  arm_race_d5},

@@ -37,6 +37,7 @@ module cq_grow_check
     input logic [LOCAL_EDGES-1:0]             lookup_present,
     input logic [LOCAL_EDGES-1:0][EDGE_W-1:0] lookup_addr,
     input logic                               lookup_rsp_valid,
+    input logic                               peel_done,
 
     // edge tokens and their results
     input logic                              token_enable,
@@ -92,11 +93,13 @@ module cq_grow_check
 
   // Encodings of cq_grow's phase register
   localparam logic [3:0] StateIdle = 4'd1;
+  localparam logic [3:0] StateStart = 4'd2;
   localparam logic [3:0] StateLoad = 4'd3;
   localparam logic [3:0] StateCheck = 4'd4;
   localparam logic [3:0] StatePass = 4'd5;
   localparam logic [3:0] StateUnion = 4'd6;
   localparam logic [3:0] StateScan = 4'd7;
+  localparam logic [3:0] StateReady = 4'd9;
   localparam int RingDepth = 8;
   localparam int SupportLatency = 4;
   localparam int StallLimit = 512;
@@ -133,8 +136,31 @@ module cq_grow_check
   else $error("defect beat changed while stalled");
 
   lookup_when_idle :
-  assert property (lookup_ready |-> state == StateIdle && token_valid == '0)
+  assert property (lookup_ready |-> (state == StateIdle || state == StateStart) && token_valid == '0)
   else $error("edge lookups allowed while growth runs");
+
+  // The generation advances once the peel is done, so a later lookup would
+  // read the tables of the next decode
+  logic peel_finished;
+  logic decode_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) decode_seen <= 1'b0;
+    else if (done) decode_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || done) peel_finished <= 1'b0;
+    else if (peel_done) peel_finished <= 1'b1;
+  end
+
+  lookup_before_peel_done :
+  assert property (lookup_valid && lookup_ready |-> !peel_finished && !peel_done)
+  else $error("edge lookup after the peel was done");
+
+  start_after_peel :
+  assert property (decode_start |-> lookup_rsp_valid == '0 && (peel_finished || !decode_seen))
+  else $error("decode_start while the peel of the last decode may still read the tables");
 
   lookup_always_ready :
   assert property (state == StateIdle |-> lookup_ready)
@@ -394,7 +420,7 @@ module cq_grow_check
       || pend_push_valid != '0 || (defect_valid && defect_ready) || pass_begin || done;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !decode_open || moved) stall_cycles <= '0;
+    if (!rst_n || !decode_open || moved || state == StateReady) stall_cycles <= '0;
     else if (stall_cycles != '1) stall_cycles <= stall_cycles + 1'b1;
   end
 
@@ -461,6 +487,7 @@ bind cq_grow cq_grow_check #(
     .lookup_present(edge_if.req_present),
     .lookup_addr(edge_if.req_addr),
     .lookup_rsp_valid(edge_if.rsp_valid),
+    .peel_done(edge_if.done),
     .token_enable(scan_credit),
     .token_valid(u_datapath.token_valid),
     .token_ready(u_datapath.token_ready),

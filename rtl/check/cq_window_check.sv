@@ -158,6 +158,12 @@ module cq_window_check
         decode_active && ring_read_layer[g] < decode_layers &&
         ring_read_slice[g] < LAYER_W'(LAYER_MAX))
     else $error("ring read of layer %0d outside the window", ring_read_layer[g]);
+
+    // Carries flip layer 0 on its read, so this also keeps a carry behind
+    // the copy of its slice
+    ring_read_loaded :
+    assert property (ring_read[g] |-> ring_read_layer[g] < loaded_count)
+    else $error("ring read of layer %0d before its slice was loaded", ring_read_layer[g]);
   end
 
   // ===========================================================================

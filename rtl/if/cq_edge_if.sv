@@ -18,6 +18,9 @@ interface cq_edge_if;
   logic [STEP_W-1:0]                       steps;
   logic [LAYER_W-1:0]                      reach;
 
+  // cq_peel has finished with both tables of the decode
+  logic                                    done;
+
   modport grow (
     input  req_valid,
     output req_ready,
@@ -26,7 +29,8 @@ interface cq_edge_if;
     output rsp_valid,
     output rsp_full,
     output steps,
-    output reach
+    output reach,
+    input  done
   );
 
   modport peel (
@@ -37,6 +41,7 @@ interface cq_edge_if;
     input  rsp_valid,
     input  rsp_full,
     input  steps,
-    input  reach
+    input  reach,
+    output done
   );
 endinterface

@@ -59,13 +59,15 @@ module cq_grow
     ST_PASS  = 4'd5,
     ST_UNION = 4'd6,
     ST_SCAN  = 4'd7,
-    ST_DONE  = 4'd8
+    ST_DONE  = 4'd8,
+    ST_READY = 4'd9
   } state_e;
 
   state_e                     state;
   cq_geometry_t               geometry_q;
   logic                       decode_start_q;
   logic                       done_q;
+  logic                       peel_owed;
   logic          [STEP_W-1:0] step;
   vertex_count_t              active_count;
   vertex_count_t              pass_remaining;
@@ -194,15 +196,24 @@ module cq_grow
   // keeps running before a decode only while the lap still has to finish.
   assign init_ready = uf_if.init_done && lap_ok && scrub_idle;
   assign decode_begin = (state == ST_START) && init_ready;
-  assign scrub_enable = (state == ST_IDLE) || (state == ST_LOAD) || (state == ST_CHECK)
-      || (state == ST_UNION) || (state == ST_SCAN) || ((state == ST_START) && !lap_ok);
+  assign scrub_enable = (state == ST_IDLE) || (state == ST_READY) || (state == ST_LOAD)
+      || (state == ST_CHECK) || (state == ST_UNION) || (state == ST_SCAN)
+      || ((state == ST_START) && !lap_ok);
 
   // Recovery events cannot be dropped, so the scan waits for queue room
   assign scan_credit = (state != ST_SCAN)
       || ((EventCountWidth + 1)'(event_count) + (EventCountWidth + 1)'(ScanReserve)
           <= (EventCountWidth + 1)'(EVENT_DEPTH));
 
-  assign edge_if.req_ready = (state == ST_IDLE);
+  // Lookups end where the generation advances, so none is taken in that cycle
+  assign edge_if.req_ready = (state == ST_IDLE) || ((state == ST_START) && !init_ready);
+
+  // Peel of the last decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) peel_owed <= 1'b0;
+    else if (done_q) peel_owed <= 1'b1;
+    else if (edge_if.done) peel_owed <= 1'b0;
+  end
 
   // ===========================================================================
   // Phase control
@@ -259,23 +270,33 @@ module cq_grow
 
       case (state)
         ST_SWEEP: begin
-          if (sweep_done) state <= ST_IDLE;
+          if (sweep_done) state <= ST_START;
         end
 
         ST_IDLE: begin
-          if (defect_if.valid) begin
-            geometry_q <= defect_if.geometry;
-            state      <= ST_START;
-          end
+          if (!peel_owed || edge_if.done) state <= ST_START;
         end
 
+        // The tables of the next decode are cleared as soon as the peel has
+        // left them, so the first defect waits only for the geometry.
         ST_START: begin
           if (init_ready) begin
             decode_start_q <= 1'b1;
             step           <= '0;
             active_count   <= '0;
             load_lane      <= '0;
-            state          <= ST_LOAD;
+            state          <= ST_READY;
+            if (defect_if.valid) begin
+              geometry_q <= defect_if.geometry;
+              state      <= ST_LOAD;
+            end
+          end
+        end
+
+        ST_READY: begin
+          if (defect_if.valid) begin
+            geometry_q <= defect_if.geometry;
+            state      <= ST_LOAD;
           end
         end
 

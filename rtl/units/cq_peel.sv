@@ -385,6 +385,7 @@ module cq_peel
   end
 
   assign defect_if.done     = done_q;
+  assign edge_if.done       = done_q;
   assign correction_if.done = done_q;
   // ===========================================================================
   // Trees

@@ -270,8 +270,7 @@ module cq_window
   logic                                     carry_masked;
   pass_state_e  [ GRAPHS-1:0]               pass_state;
 
-  assign dispatch = (scan_state == SCAN_FORMED) && !decode_active &&
-      (loaded_count >= formed_layers);
+  assign dispatch = (scan_state == SCAN_FORMED) && !decode_active;
   assign release_window = decode_active && (pass_state[GRAPH_X] == PASS_FINISHED) &&
       (pass_state[GRAPH_Z] == PASS_FINISHED);
 
@@ -482,6 +481,7 @@ module cq_window
         .start      (stream_start[g]),
         .head       (head),
         .layers     (decode_geometry.layers),
+        .loaded     (loaded_count),
         .hole       (slice_hole),
         .carry      (carry_apply[g]),
         .live       (live[g]),

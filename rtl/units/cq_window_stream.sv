@@ -14,6 +14,7 @@ module cq_window_stream
     input  logic                 start,
     input  logic [  LAYER_W-1:0] head,
     input  logic [  LAYER_W-1:0] layers,
+    input  logic [  LAYER_W-1:0] loaded,
     input  logic [LAYER_MAX-1:0] hole,
     input  logic [ STAB_MAX-1:0] carry,
     input  logic [ STAB_MAX-1:0] live,
@@ -107,8 +108,11 @@ module cq_window_stream
   logic                                         layer_pop;
   layer_entry_t                                 layer_head;
 
+  // A window is dispatched once its slices are allocated, so a layer whose
+  // pool copy has not landed waits here, and with it the carry into layer 0.
   assign issue_done = (issue_layer == layers);
-  assign issue = running && !issue_done && ((inflight + layer_count) < LayerCountW'(LayerDepth));
+  assign issue = running && !issue_done && (issue_layer < loaded)
+      && ((inflight + layer_count) < LayerCountW'(LayerDepth));
   assign read_enable = read_enable_q;
   assign read_slice = read_slice_q;
 

@@ -30,12 +30,13 @@ module engine_state_code #(
 endmodule
 
 bind cq_grow engine_state_code #(
-    .STATES(9),
+    .STATES(10),
     .CODE_W(4)
 ) u_state_code (
     .clk(clk),
     .rst_n(rst_n),
     .in_state({
+      state == ST_READY,
       state == ST_DONE,
       state == ST_SCAN,
       state == ST_UNION,

@@ -817,6 +817,7 @@ constexpr int GROW_PASS  = 5;
 constexpr int GROW_UNION = 6;
 constexpr int GROW_SCAN  = 7;
 constexpr int GROW_DONE  = 8;
+constexpr int GROW_READY = 9;
 constexpr int PEEL_RUN   = 2;
 constexpr int PEEL_DONE  = 4;
 
@@ -982,6 +983,7 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
     case GROW_SWEEP:
     case GROW_IDLE:
     case GROW_START:
+    case GROW_READY:
       if (!decode.grown) decode.start++;
       break;
     case GROW_LOAD: decode.load++; break;
