@@ -1989,16 +1989,45 @@ land ahead of the copy of its slice. ``reconfig_closure_carry_d5`` reaches
 this case with the closure dispatched while the copy of that slice is in
 flight.
 
-The checker asserts the following on every top-level test:
+The checkers assert the properties below. Those of ``cq_grow`` are bound in
+the engine testbench as well, and the others in the top-level builds only.
 
-* no ring layer is read before its slice is loaded (``ring_read_loaded``),
-* no support table lookup is accepted after the peel ``done``
-  (``lookup_before_peel_done``), and ``decode_start`` follows that ``done``
-  (``start_after_peel``),
-* the window, the graph queries of both engines and the frame toggles read a
-  bank only while ``cq_cfg`` holds it locked (``cq_bank_use_check``).
+.. list-table:: Dispatch assertions
+   :header-rows: 1
+   :widths: 34 66
 
-DISPATCH_FIGURES
+   * - Assertion
+     - Property
+   * - ``ring_read_loaded``
+     - No ring layer is read before its slice is loaded.
+   * - ``lookup_before_peel_done``
+     - No support table lookup is accepted after the peel ``done``.
+   * - ``start_after_peel``
+     - ``decode_start`` comes only after the peel ``done`` of the last decode.
+   * - ``cq_bank_use_check``
+     - The window, the graph queries of both engines and the frame toggles
+       read a bank only while ``cq_cfg`` holds it locked.
+
+The dispatch cycles run from the acceptance of the last round of a normal
+window to the first defect beat taken by growth on either graph. They were
+measured with the probe of ``make latency`` (``dv/tb/cq_latency_probe.sv``)
+on its first half, ``latency_d17_part1``, shortened to 17,000 rounds with
+``CQ_LATENCY_ROUNDS``, before the change. The figures are listed below.
+
+.. list-table:: Dispatch cycles at d = 17, w = 17, 0.1 % noise
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - RTL
+     - Windows
+     - Median
+     - 99.9th percentile
+     - Least
+   * - before the change
+     - 998
+     - 33
+     - 42
+     - 33
 
 6.2.6 Estimated figures
 ^^^^^^^^^^^^^^^^^^^^^^^
