@@ -2011,8 +2011,10 @@ the engine testbench as well, and the others in the top-level builds only.
 The dispatch cycles run from the acceptance of the last round of a normal
 window to the first defect beat taken by growth on either graph. They were
 measured with the probe of ``make latency`` (``dv/tb/cq_latency_probe.sv``)
-on its first half, ``latency_d17_part1``, shortened to 17,000 rounds with
-``CQ_LATENCY_ROUNDS``, before the change. The figures are listed below.
+on its first half, ``latency_d17_part1``, shortened with
+``CQ_LATENCY_ROUNDS`` to 17,000 rounds before the change and to 3,400 rounds
+after it. The shorter run sees the same rounds as the first 198 windows of
+the longer one. The figures are listed below.
 
 .. list-table:: Dispatch cycles at d = 17, w = 17, 0.1 % noise
    :header-rows: 1
@@ -2028,6 +2030,21 @@ on its first half, ``latency_d17_part1``, shortened to 17,000 rounds with
      - 33
      - 42
      - 33
+   * - before the change, first 198 windows
+     - 198
+     - 33
+     - 39
+     - 33
+   * - after the change
+     - 198
+     - 21
+     - 27
+     - 21
+
+The change takes 12 cycles off the median, as estimated, and about 10 cycles
+off the mean commit latency of the same 198 windows. The 5 cycles of start
+were counted in the dispatch part, not in growth, because the probe marks
+the first defect beat taken by growth.
 
 6.2.6 Estimated figures
 ^^^^^^^^^^^^^^^^^^^^^^^
