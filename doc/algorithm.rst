@@ -222,11 +222,15 @@ depends on them, and the reference model need not follow them.
 - Support updates that fall on one bank of the support table in the same
   cycle are applied one per cycle, the lowest lane first. A held update is
   retried unchanged in the next cycle.
-- An edge grown from both of its ends in the same cycle receives two
-  half-steps. Both name the one bank that holds the edge, so the half-step
-  of the lower lane is applied first and the other in a later cycle. The edge
-  becomes full at the first half-step that fills it, and only that
-  half-step records a fusion event.
+- A pass may apply ``k`` growth steps at once when no edge can fill in its
+  first ``k-1`` steps. Every support update of the pass, one for each edge
+  of an active vertex, adds ``k`` half-steps, and support saturates at
+  full. An edge grown from both of its ends in one pass receives ``k``
+  half-steps from each. Both updates name the one bank that holds the edge,
+  so the update of the lower lane, or of the earlier cycle, is applied
+  first. The edge becomes full at the update that fills it, and only that
+  update records a fusion event. The full edges, fusion events and ``G`` are
+  those of ``k`` single steps.
 - Fusion events enter the fusion store in the cycle their edge becomes
   full, lanes in ascending order. The events of one cycle are stored
   together or dropped together. After a drop, a recovery scan of the
@@ -235,7 +239,10 @@ depends on them, and the reference model need not follow them.
   vertices that wait in the same cycle.
 - A union links the root of the smaller cluster under the larger one. On
   equal sizes the lower root stays the root.
-- Every find halves the path it walks.
+- A find halves the path it walks up to its end. A growth find ends at a
+  live root or at a child tagged with its pass, a halving write that would
+  skip a word tagged with the pass of its request is dropped, and a halving
+  write may be dropped on a busy bank.
 
 4 Peeling
 ---------
@@ -317,15 +324,22 @@ cleared anyway. The testbench checks this on every window.
 
 After ``G`` steps every vertex of a cluster lies at most ``R = floor(G/2)``
 layers below its lowest defect, because each layer below the lowest defect
-needs a time edge of at least two half-steps grown from above. Peeling
-reports the count of final commit layers. Let ``M`` be the lowest of these
-layers: the layer of the last defect taken from the stream, and the layer
-of the lowest defect of every cluster still in progress. Every layer below
-``M - R`` is final, because a cluster not yet started has its lowest defect
-at or above the last defect taken. A cluster stays in progress until its
-last correction is queued ahead of the count. All commit layers are final
-when peeling ends. A record is released once its round is final in both
-graphs.
+needs a time edge of at least two half-steps grown from above. ``R'`` is a
+bound, no larger than ``R``, on the number of layers between the lowest
+defect and the lowest layer of every peeled cluster.
+
+Peeling reports the count of final commit layers. The stream floor is the
+layer of the last defect whose turn in the stream has ended, either because
+it started its cluster or because its cluster needed no start, and it is 0
+before the first. The count is the smaller of the lowest layer of every
+cluster in progress and the stream floor less ``R'``, and it never exceeds
+``c``. A cluster not yet started has its lowest defect at or above the
+stream floor, because clusters start at their lowest defect in ascending
+order, so none of its vertices lies below the count. A cluster stays in
+progress until its last correction is queued ahead of the count, and no
+correction of layer ``j`` is queued after the count has passed ``j``. All
+commit layers are final when peeling ends. A record is released once its
+round is final in both graphs.
 
 5 Windows
 ---------

@@ -11,9 +11,12 @@ rtl/check/cq_ingress_check.sv
 rtl/check/cq_status_check.sv
 rtl/check/cq_uf_check.sv
 rtl/check/cq_uf_pool_check.sv
+rtl/check/cq_uf_walker_check.sv
 rtl/check/cq_window_check.sv
 rtl/check/cq_bank_use_check.sv
 rtl/check/cq_grow_check.sv
+rtl/check/cq_grow_reach_check.sv
+rtl/check/cq_grow_collapse_check.sv
 rtl/check/cq_peel_check.sv
 rtl/check/cq_formal_props.sv
 rtl/check/cq_cover_points.sv

@@ -13,6 +13,7 @@ module cq_uf_pool_check
     input logic         [   UF_ENTRY_W-1:0]                 head,
     input logic         [     UF_ENTRY_W:0]                 count,
     input cq_uf_req_t   [   UF_ENTRIES-1:0]                 entry_req,
+    input cq_uf_pass_t  [   UF_ENTRIES-1:0]                 entry_pass,
     input logic         [   UF_ENTRIES-1:0]                 entry_load,
     input logic         [   UF_ENTRIES-1:0]                 entry_retire,
     input logic         [     UF_ENTRY_W:0]                 assign_offset,
@@ -26,6 +27,7 @@ module cq_uf_pool_check
     input cq_uf_word_t  [      UF_POOL-1:0]                 walker_word,
     input logic         [      UF_POOL-1:0]                 walker_start_defect,
     input logic         [      UF_POOL-1:0]                 walker_at_start,
+    input logic         [      UF_POOL-1:0]                 walker_match,
     input logic         [      UF_POOL-1:0][  VERTEX_W-1:0] walker_current,
     input logic         [      UF_POOL-1:0]                 walker_request,
     input logic         [      UF_POOL-1:0][ UF_BANK_W-1:0] walker_bank,
@@ -43,7 +45,8 @@ module cq_uf_pool_check
     input logic         [UF_SIDE_COUNT-1:0][  VERTEX_W-1:0] table_vertex,
     input cq_uf_word_t  [UF_SIDE_COUNT-1:0]                 table_word,
     input logic         [UF_SIDE_COUNT-1:0]                 table_start_defect,
-    input logic         [UF_SIDE_COUNT-1:0]                 table_at_start
+    input logic         [UF_SIDE_COUNT-1:0]                 table_at_start,
+    input logic         [UF_SIDE_COUNT-1:0]                 table_match
 );
   localparam int CountW = $clog2(VERTEX_MAX + 1);
 
@@ -105,7 +108,8 @@ module cq_uf_pool_check
           vertex: walker_vertex[walker],
           word: walker_word[walker],
           start_defect: walker_start_defect[walker],
-          at_start: walker_at_start[walker]
+          at_start: walker_at_start[walker],
+          pass_match: walker_match[walker]
       };
     end
 
@@ -119,7 +123,8 @@ module cq_uf_pool_check
                      && table_vertex[ended_side] == ended_found.vertex
                      && table_word[ended_side] == ended_found.word
                      && table_start_defect[ended_side] == ended_found.start_defect
-                     && table_at_start[ended_side] == ended_found.at_start)
+                     && table_at_start[ended_side] == ended_found.at_start
+                     && table_match[ended_side] == ended_found.pass_match)
     else $error("side %0d did not take the end of walker %0d", ended_side, walker);
   end
 
@@ -323,35 +328,52 @@ module cq_uf_pool_check
   end
 
   // A found root that a commit links under another root is left for the new
-  // parent in the next cycle, so no request completes on a stale root
+  // parent in the next cycle, so no request completes on a stale root. A
+  // growth find stays on a root linked by a union of its own pass.
   for (genvar side = 0; side < UF_SIDE_COUNT; side++) begin : g_replay
+    cq_uf_pass_t         request;
     logic                linked;
+    logic                own_pass;
     logic [VERTEX_W-1:0] parent;
 
+    assign request = entry_pass[side/UF_SIDES];
+
     always_comb begin
-      linked = 1'b0;
-      parent = '0;
+      linked   = 1'b0;
+      own_pass = 1'b0;
+      parent   = '0;
       for (int slot = 0; slot < 2; slot++) begin
         if (writes[slot].valid && writes[slot].addr == table_vertex[side]
             && !writes[slot].word.root) begin
-          linked = 1'b1;
-          parent = writes[slot].word.payload.link.parent;
+          linked   = 1'b1;
+          own_pass = request.growth && writes[slot].word.pass_tag == request.pass;
+          parent   = writes[slot].word.payload.link.parent;
         end
       end
     end
 
     logic                replay;
+    logic                stay;
     logic [VERTEX_W-1:0] replay_parent;
+    logic [VERTEX_W-1:0] stay_vertex;
 
     always_ff @(posedge clk) begin
-      replay        <= rst_n && table_state[side] == SIDE_DONE && linked
+      replay        <= rst_n && table_state[side] == SIDE_DONE && linked && !own_pass
+                    && !entry_load[side/UF_SIDES] && !entry_retire[side/UF_SIDES];
+      stay          <= rst_n && table_state[side] == SIDE_DONE && linked && own_pass
                     && !entry_load[side/UF_SIDES] && !entry_retire[side/UF_SIDES];
       replay_parent <= parent;
+      stay_vertex   <= table_vertex[side];
     end
 
     replay_after_link :
     assert property (replay |-> table_vertex[side] == replay_parent)
     else $error("side %0d completed on a root that was linked", side);
+
+    stay_after_own_link :
+    assert property (stay |-> table_vertex[side] == stay_vertex && !table_word[side].root
+                     && table_match[side])
+    else $error("side %0d left a root linked by a union of its own pass", side);
   end
 
   // A walker leaves its wait without a grant of its own only for a read of
@@ -430,6 +452,7 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .head               (head),
     .count              (count),
     .entry_req          (entry_req),
+    .entry_pass         (entry_pass),
     .entry_load         (entry_load),
     .entry_retire       (entry_retire),
     .assign_offset      (assign_offset),
@@ -443,6 +466,7 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .walker_word        (walker_word),
     .walker_start_defect(walker_start_defect),
     .walker_at_start    (walker_at_start),
+    .walker_match       (walker_match),
     .walker_current     (walker_current),
     .walker_request     (walker_request),
     .walker_bank        (walker_bank),
@@ -460,5 +484,6 @@ bind cq_uf cq_uf_pool_check u_uf_pool_check (
     .table_vertex       (side_vertex),
     .table_word         (side_word),
     .table_start_defect (side_start_defect),
-    .table_at_start     (side_at_start)
+    .table_at_start     (side_at_start),
+    .table_match        (side_match)
 );

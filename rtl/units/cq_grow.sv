@@ -104,6 +104,9 @@ module cq_grow
   logic                                     requests_done;
   logic                                     links_idle;
   vertex_count_t                            take_limit;
+  logic          [     GROW_LANES-1:0]      link_done;
+  logic                                     pass_begin;
+  cq_pass_steps_t                           next_steps;
 
   // ===========================================================================
   // Defect load
@@ -146,6 +149,8 @@ module cq_grow
       .link_phase      ((state == ST_UNION) || (state == ST_SCAN)),
       .take_limit      (take_limit),
       .step            (step),
+      .pass_begin      (pass_begin),
+      .next_steps      (next_steps),
       .scrub_enable    (scrub_enable),
       .scan_credit     (scan_credit),
       .lane_load_valid (lane_load_valid),
@@ -180,11 +185,25 @@ module cq_grow
       .lane_delta      (lane_delta),
       .pipeline_empty  (pipeline_empty),
       .requests_done   (requests_done),
-      .links_idle      (links_idle)
+      .links_idle      (links_idle),
+      .link_done       (link_done)
   );
 
   assign edge_if.steps = step;
-  assign edge_if.reach = LAYER_W'(step >> 1);
+
+  // ===========================================================================
+  // Defect reach
+  // ===========================================================================
+
+  cq_grow_reach u_reach (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .decode_start (decode_begin),
+      .commit_layers(geometry_q.commit_layers),
+      .link_done    (link_done),
+      .link_rsp     (uf_if.lane_rsp),
+      .reach        (edge_if.reach)
+  );
 
   // ===========================================================================
   // Support table control
@@ -219,7 +238,6 @@ module cq_grow
   // Phase control
   // ===========================================================================
 
-  logic          pass_begin;
   vertex_count_t delta_sum;
 
   assign pass_begin = (state == ST_CHECK) && requests_done && (active_count != '0)
@@ -306,7 +324,7 @@ module cq_grow
 
         ST_CHECK: begin
           if (pass_begin) begin
-            step           <= step + 1'b1;
+            step           <= step + STEP_W'(next_steps);
             pass_remaining <= boundary_count;
             survivors      <= '0;
             overflow       <= 1'b0;
