@@ -710,6 +710,11 @@ void reconfig_d17(Harness& h) {
   noise.set_junk(true);
   StallMeter meter(h, 0.2);
 
+  // Arms, banks and rounds come from a stream of their own. The harness stream
+  // is drawn in every cycle, so a revision with other cycle counts would
+  // otherwise run another sequence of arms.
+  Random draws(0xd17d17);
+
   const int target = static_cast<int>(setting("CQ_RECONFIG_D17_CHANGES", 200));
   const int max_distance = h.patch.max_distance();
   std::map<int, int> activations;
@@ -742,62 +747,62 @@ void reconfig_d17(Harness& h) {
     wait_shadow_free(h, 4000000);
 
     // plan of this arm
-    const double draw = h.random.unit();
+    const double draw = draws.unit();
     Plan plan = Plan::ACTIVATE;
     if (draw >= 0.62) {
       static const Plan others[] = {Plan::PENDING, Plan::BUSY,   Plan::DISARM, Plan::DISTANCE, Plan::WINDOW,
                                     Plan::SUSTAIN, Plan::MASK,   Plan::CUT,    Plan::LATE};
-      plan = others[h.random.below(9)];
+      plan = others[draws.below(9)];
     }
 
     // distance and bank
-    int next_distance = 3 + 2 * static_cast<int>(h.random.below(static_cast<uint32_t>((max_distance - 1) / 2)));
+    int next_distance = 3 + 2 * static_cast<int>(draws.below(static_cast<uint32_t>((max_distance - 1) / 2)));
     if ((plan == Plan::MASK || plan == Plan::CUT) && next_distance == max_distance) next_distance -= 2;
-    const int window = h.random.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
+    const int window = draws.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
     cqm::Bank bank = h.default_bank(next_distance, window);
     mask_activation(h, bank, distance);
     for (int graph = 0; graph < 2; graph++) {
-      for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
+      for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = draws.below(4);
       for (int pos = 0; pos < h.patch.stab_max(); pos++) {
-        bank.time_class[graph][pos] = h.random.below(4);
+        bank.time_class[graph][pos] = draws.below(4);
         const bool present = h.patch.present(graph, next_distance, pos);
-        bank.dead_stab[graph][pos] = present && h.random.chance(0.03);
-        bank.valid_act[graph][pos] = bank.valid_act[graph][pos] && !h.random.chance(0.05);
-        bank.valid_prep[graph][pos] = present && !h.random.chance(0.05);
+        bank.dead_stab[graph][pos] = present && draws.chance(0.03);
+        bank.valid_act[graph][pos] = bank.valid_act[graph][pos] && !draws.chance(0.05);
+        bank.valid_prep[graph][pos] = present && !draws.chance(0.05);
       }
     }
     for (int row = 0; row < next_distance; row++) {
       for (int col = 0; col < next_distance; col++) {
         const int index = h.patch.fixed_index(row, col);
-        bank.dead_qubit[index] = h.random.chance(0.02);
-        bank.cut[0][index] = h.random.chance(0.3);
-        bank.cut[1][index] = h.random.chance(0.3);
+        bank.dead_qubit[index] = draws.chance(0.02);
+        bank.cut[0][index] = draws.chance(0.3);
+        bank.cut[1][index] = draws.chance(0.3);
       }
     }
 
     // the fault of an invalid bank
     switch (plan) {
       case Plan::DISTANCE:
-        bank.distance = h.random.chance(0.5) ? 2 * h.random.range(0, 8) : h.random.range(max_distance + 1, 31);
+        bank.distance = draws.chance(0.5) ? 2 * draws.range(0, 8) : draws.range(max_distance + 1, 31);
         break;
       case Plan::WINDOW:
-        bank.window = h.random.chance(0.5) ? 0 : h.random.range(max_distance + 1, 31);
+        bank.window = draws.chance(0.5) ? 0 : draws.range(max_distance + 1, 31);
         break;
       case Plan::SUSTAIN:
-        bank.window = h.random.range(1, SUSTAIN_WINDOW_MIN[next_distance] - 1);
+        bank.window = draws.range(1, SUSTAIN_WINDOW_MIN[next_distance] - 1);
         break;
       case Plan::MASK: {
-        const int graph = static_cast<int>(h.random.below(2));
-        int pos = static_cast<int>(h.random.below(static_cast<uint32_t>(h.patch.stab_max())));
+        const int graph = static_cast<int>(draws.below(2));
+        int pos = static_cast<int>(draws.below(static_cast<uint32_t>(h.patch.stab_max())));
         while (h.patch.present(graph, next_distance, pos)) pos = (pos + 1) % h.patch.stab_max();
-        const int which = static_cast<int>(h.random.below(3));
+        const int which = static_cast<int>(draws.below(3));
         if (which == 0) bank.dead_stab[graph][pos] = true;
         else if (which == 1) bank.valid_act[graph][pos] = true;
         else bank.valid_prep[graph][pos] = true;
         break;
       }
       case Plan::CUT:
-        bank.cut[h.random.below(2)][h.patch.fixed_index(next_distance, h.random.range(0, max_distance - 1))] = true;
+        bank.cut[draws.below(2)][h.patch.fixed_index(next_distance, draws.range(0, max_distance - 1))] = true;
         break;
       default:
         break;
@@ -805,7 +810,7 @@ void reconfig_d17(Harness& h) {
 
     if (h.write_bank(bank) != 0) h.fail("shadow bank write met PSLVERR");
     const bool late = plan == Plan::LATE;
-    const uint32_t switch_round = late ? round - 1 - h.random.below(3) : round + static_cast<uint32_t>(h.random.range(2, 20));
+    const uint32_t switch_round = late ? round - 1 - draws.below(3) : round + static_cast<uint32_t>(draws.range(2, 20));
     if (h.write(CQ_REG_ACT_ROUND, switch_round)) h.fail("ACT_ROUND write met PSLVERR");
     if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
     h.wait(8);
@@ -844,7 +849,7 @@ void reconfig_d17(Harness& h) {
       if (((status & CQ_ARM_STATUS_STATE_MASK) >> CQ_ARM_STATUS_STATE_SHIFT) != CQ_ARM_IDLE)
         h.fail(what + ": still armed after CTRL.DISARM, ARM_STATUS " + std::to_string(status));
       disarms++;
-      while (static_cast<int32_t>(round - switch_round) <= 2) send(h.random.chance(0.05));
+      while (static_cast<int32_t>(round - switch_round) <= 2) send(draws.chance(0.05));
       continue;
     }
 
@@ -852,7 +857,7 @@ void reconfig_d17(Harness& h) {
     // epoch closure of the old bank is still undecoded. Its last round must
     // not be a final readout, whose closure could leave no record owed.
     const bool busy = plan == Plan::BUSY;
-    while (round != switch_round) send(!(busy && round + 1 == switch_round) && h.random.chance(0.05));
+    while (round != switch_round) send(!(busy && round + 1 == switch_round) && draws.chance(0.05));
     noise.set_distance(next_distance);
     h.cuts = default_cuts(h.patch, next_distance);
     send(false);
@@ -866,8 +871,8 @@ void reconfig_d17(Harness& h) {
     activations[next_distance]++;
     activated++;
     distance = next_distance;
-    const int after = h.random.range(1, 10);
-    for (int i = 0; i < after; i++) send(h.random.chance(0.05));
+    const int after = draws.range(1, 10);
+    for (int i = 0; i < after; i++) send(draws.chance(0.05));
     if (activated % 20 == 0) {
       const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
       h.note(std::to_string(activated) + " activations, " + std::to_string(meter.distinct()) + " records, " +
