@@ -632,6 +632,9 @@ void reconfig_d5(Harness& h) {
   noise.set_junk(true);
   StallMeter meter(h, 0.2);
 
+  // Arms, banks and rounds come from a stream of their own, as in reconfig_d17
+  Random draws(0xd5d5d5);
+
   const int changes = static_cast<int>(setting("CQ_RECONFIG_CHANGES", 200));
   int distance = h.patch.max_distance();
   int windows_used[6][6] = {};
@@ -640,35 +643,35 @@ void reconfig_d5(Harness& h) {
 
   for (int change = 0; change < changes; change++) {
     wait_shadow_free(h, 100000);
-    const int next_distance = h.random.chance(0.5) ? 3 : 5;
-    const int window = h.random.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
+    const int next_distance = draws.chance(0.5) ? 3 : 5;
+    const int window = draws.range(SUSTAIN_WINDOW_MIN[next_distance], next_distance);
     windows_used[next_distance][window]++;
     cqm::Bank bank = h.default_bank(next_distance, window);
     mask_activation(h, bank, distance);
     for (int graph = 0; graph < 2; graph++) {
-      for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = h.random.below(4);
+      for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = draws.below(4);
       for (int pos = 0; pos < h.patch.stab_max(); pos++) {
-        bank.time_class[graph][pos] = h.random.below(4);
-        bank.dead_stab[graph][pos] = h.patch.present(graph, next_distance, pos) && h.random.chance(0.03);
+        bank.time_class[graph][pos] = draws.below(4);
+        bank.dead_stab[graph][pos] = h.patch.present(graph, next_distance, pos) && draws.chance(0.03);
       }
     }
     for (int row = 0; row < next_distance; row++) {
       for (int col = 0; col < next_distance; col++) {
         const int index = h.patch.fixed_index(row, col);
-        bank.dead_qubit[index] = h.random.chance(0.02);
-        bank.cut[0][index] = h.random.chance(0.3);
-        bank.cut[1][index] = h.random.chance(0.3);
+        bank.dead_qubit[index] = draws.chance(0.02);
+        bank.cut[0][index] = draws.chance(0.3);
+        bank.cut[1][index] = draws.chance(0.3);
       }
     }
 
-    const uint32_t switch_round = round + static_cast<uint32_t>(h.random.range(2, 20));
+    const uint32_t switch_round = round + static_cast<uint32_t>(draws.range(2, 20));
     arm_bank(h, bank, switch_round);
-    while (round != switch_round) h.send_noisy(noise, round++, h.random.chance(0.05));
+    while (round != switch_round) h.send_noisy(noise, round++, draws.chance(0.05));
     distance = next_distance;
     noise.set_distance(distance);
     h.cuts = default_cuts(h.patch, distance);
-    const int after = h.random.range(1, 10);
-    for (int i = 0; i < after; i++) h.send_noisy(noise, round++, h.random.chance(0.05));
+    const int after = draws.range(1, 10);
+    for (int i = 0; i < after; i++) h.send_noisy(noise, round++, draws.chance(0.05));
   }
   for (int i = 0; i < 20; i++) h.send_noisy(noise, round++, i == 19);
   h.drain(400000);
