@@ -1533,8 +1533,9 @@ pass, no planned change shortens the popping part of a pass.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This section gives the planned schedule of the engine. Of it the pass tags of
-the root table (section 6.2.1), the collapsed steps (section 6.2.2) and the
-release during peeling (section 6.2.4) are built. The rest of this document
+the root table (section 6.2.1), the collapsed steps (section 6.2.2), the
+release during peeling (section 6.2.4) and the shorter dispatch (section
+6.2.5) are built. The rest of this document
 describes the built design, and the figures of section 6.1 were measured
 before these changes. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
@@ -2186,9 +2187,8 @@ The dispatch cycles run from the acceptance of the last round of a normal
 window to the first defect beat taken by growth on either graph. They were
 measured with the probe of ``make latency`` (``dv/tb/cq_latency_probe.sv``)
 on its first half, ``latency_d17_part1``, shortened with
-``CQ_LATENCY_ROUNDS`` to 17,000 rounds before the change and to 3,400 rounds
-after it. The shorter run sees the same rounds as the first 198 windows of
-the longer one. The figures are listed below.
+``CQ_LATENCY_ROUNDS`` to 3,400 rounds, on this design and on the same RTL
+without the change. The figures are listed below.
 
 .. list-table:: Dispatch cycles at d = 17, w = 17, 0.1 % noise
    :header-rows: 1
@@ -2199,26 +2199,23 @@ the longer one. The figures are listed below.
      - Median
      - 99.9th percentile
      - Least
-   * - before the change
-     - 998
-     - 33
-     - 42
-     - 33
-   * - before the change, first 198 windows
+   * - without the change
      - 198
      - 33
      - 39
      - 33
-   * - after the change
+   * - with the change
      - 198
      - 21
      - 27
      - 21
 
-The change takes 12 cycles off the median, as estimated, and about 10 cycles
-off the mean commit latency of the same 198 windows. The 5 cycles of start
-were counted in the dispatch part, not in growth, because the probe marks
-the first defect beat taken by growth.
+The change takes 12 cycles off the median, as estimated, and the mean
+commit latency of the same windows falls from 505.1 to 495.2 cycles. The 5
+cycles of start are counted in the dispatch part, not in growth, because
+the probe marks the first defect beat taken by growth. A run of 998 windows
+on an earlier revision without the change gave a median of 33 cycles and
+42 at the 99.9th percentile.
 
 6.2.6 Estimated figures
 ^^^^^^^^^^^^^^^^^^^^^^^

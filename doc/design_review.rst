@@ -367,12 +367,11 @@ specification and the architecture before any of its RTL was written. The
 faults and gaps below were shown with a failing case, and each fix is made in
 architecture section 6.2. The root table and engine testbench cases in the
 last column are built and pass, ``uf_serial_passes`` standing for
-``uf_serial`` with pass tags. The assertions of rows 39, 40 and 42 are
-built. Those of rows 36 (pops per pass) and 43 (no bank read after its
-unlock) belong to the overlapped step and the shorter dispatch, which are
-not built, as is ``reconfig_closure_carry_d5``. ``make sustain`` and
-``make reconfig`` were not run on the pass tags, the collapsed steps and
-the release.
+``uf_serial`` with pass tags. The assertions of rows 39, 40, 42 and 43 are
+built, the last (no bank read after its unlock) with the shorter dispatch,
+and so is ``reconfig_closure_carry_d5``. The assertion of row 36 (pops per
+pass) belongs to the overlapped step, which is not built. ``make sustain``
+was not run on the pass tags, the collapsed steps and the release.
 
 .. list-table:: Planned growth schedule review
    :header-rows: 1

@@ -778,7 +778,11 @@ planned, or when a reason code was never drawn. It prints the activations by
 distance, the rejections by reason, the disarms, final readouts and records,
 and the records over the bound with the worst stall. It takes about four
 minutes and runs outside CI. The number of activations can be changed with
-``CQ_RECONFIG_D17_CHANGES``.
+``CQ_RECONFIG_D17_CHANGES``. Both reconfiguration runs draw their arms,
+banks and rounds from a random stream of their own and not from that of the
+harness, which is drawn in every cycle. A revision with other cycle counts
+therefore runs the same activations, and its records can be compared one by
+one with those of another.
 
 The accuracy runs feed the reference model with the noise generator at 0.3%
 on data and measurements, with no design in the loop. Each patch runs 10d
