@@ -367,13 +367,12 @@ specification and the architecture before any of its RTL was written. The
 faults and gaps below were shown with a failing case, and each fix is made in
 architecture section 6.2. The root table and engine testbench cases in the
 last column are built and pass, ``uf_serial_passes`` standing for
-``uf_serial`` with pass tags. The assertions of rows 39, 40 and 42 are
-built, and so is that of row 36 (pops per pass, ``pass_takes_its_vertices``
-in ``cq_grow_check``) with the overlapped step. That of row 43 (no bank
-read after its unlock) belongs to the shorter dispatch, which is not built,
-as is ``reconfig_closure_carry_d5``. ``make sustain`` and
-``make reconfig`` were not run on the pass tags, the collapsed steps and
-the release.
+``uf_serial`` with pass tags. The assertions of rows 36, 39, 40, 42 and 43
+are built: row 36 (pops per pass, ``pass_takes_its_vertices`` in
+``cq_grow_check``) with the overlapped step, row 43 (no bank read after its
+unlock) with the shorter dispatch, as is ``reconfig_closure_carry_d5``.
+``make sustain`` was not run on the pass tags, the collapsed steps and the
+release.
 
 .. list-table:: Planned growth schedule review
    :header-rows: 1

@@ -151,6 +151,15 @@ also run in the coverage build.
      - Forty random banks armed under traffic, with windows from the
        accepted range, random weight classes, dead stabilizers and qubits,
        and some invalid banks.
+   * - ``reconfig_closure_carry_d5``
+     - 5
+     - Twelve activations, each arriving with the engines idle, so that the
+       epoch closure is formed and dispatched as the first slice of the new
+       epoch is allocated and its carries flip that slice while its pool
+       copy is still landing. Measurement errors on interior plaquettes in
+       the last old round make the closures carry, and the test fails if
+       none does. Every other activation round is a final readout, whose
+       window of one layer takes the carries.
    * - ``locked_bank_d5``
      - 5
      - Refused writes to the pending bank, the active window and
@@ -776,7 +785,11 @@ planned, or when a reason code was never drawn. It prints the activations by
 distance, the rejections by reason, the disarms, final readouts and records,
 and the records over the bound with the worst stall. It takes about four
 minutes and runs outside CI. The number of activations can be changed with
-``CQ_RECONFIG_D17_CHANGES``.
+``CQ_RECONFIG_D17_CHANGES``. Both reconfiguration runs draw their arms,
+banks and rounds from a random stream of their own and not from that of the
+harness, which is drawn in every cycle. A revision with other cycle counts
+therefore runs the same activations, and its records can be compared one by
+one with those of another.
 
 The accuracy runs feed the reference model with the noise generator at 0.3%
 on data and measurements, with no design in the loop. Each patch runs 10d

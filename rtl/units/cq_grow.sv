@@ -59,13 +59,15 @@ module cq_grow
     ST_PASS  = 4'd5,
     ST_FENCE = 4'd6,
     ST_SCAN  = 4'd7,
-    ST_DONE  = 4'd8
+    ST_DONE  = 4'd8,
+    ST_READY = 4'd9
   } state_e;
 
   state_e                     state;
   cq_geometry_t               geometry_q;
   logic                       decode_start_q;
   logic                       done_q;
+  logic                       peel_owed;
   logic          [STEP_W-1:0] step;
   logic          [PASS_W-1:0] pass;
   vertex_count_t              active_count;
@@ -264,7 +266,8 @@ module cq_grow
   // still has to finish.
   assign init_ready = uf_if.init_done && lap_ok && scrub_idle;
   assign decode_begin = (state == ST_START) && init_ready;
-  assign scrub_enable = (state == ST_IDLE) || (state == ST_LOAD) || (state == ST_DRAIN)
+  assign scrub_enable = (state == ST_IDLE) || (state == ST_READY) || (state == ST_LOAD)
+      || (state == ST_DRAIN)
       || ((state == ST_START) && !lap_ok);
 
   // Recovery events cannot be dropped, so the scan waits for queue room
@@ -277,7 +280,15 @@ module cq_grow
   // event group of the pass enters the join collector behind them.
   assign token_enable = scan_credit && !tail && (state != ST_DRAIN);
 
-  assign edge_if.req_ready = (state == ST_IDLE);
+  // Lookups end where the generation advances, so none is taken in that cycle
+  assign edge_if.req_ready = (state == ST_IDLE) || ((state == ST_START) && !init_ready);
+
+  // Peel of the last decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) peel_owed <= 1'b0;
+    else if (done_q) peel_owed <= 1'b1;
+    else if (edge_if.done) peel_owed <= 1'b0;
+  end
 
   // ===========================================================================
   // Step control
@@ -375,16 +386,15 @@ module cq_grow
 
       case (state)
         ST_SWEEP: begin
-          if (sweep_done) state <= ST_IDLE;
+          if (sweep_done) state <= ST_START;
         end
 
         ST_IDLE: begin
-          if (defect_if.valid) begin
-            geometry_q <= defect_if.geometry;
-            state      <= ST_START;
-          end
+          if (!peel_owed || edge_if.done) state <= ST_START;
         end
 
+        // The tables of the next decode are cleared as soon as the peel has
+        // left them, so the first defect waits only for the geometry.
         ST_START: begin
           if (init_ready) begin
             decode_start_q <= 1'b1;
@@ -398,7 +408,18 @@ module cq_grow
             step_pushed    <= 1'b0;
             overflow       <= 1'b0;
             load_lane      <= '0;
-            state          <= ST_LOAD;
+            state          <= ST_READY;
+            if (defect_if.valid) begin
+              geometry_q <= defect_if.geometry;
+              state      <= ST_LOAD;
+            end
+          end
+        end
+
+        ST_READY: begin
+          if (defect_if.valid) begin
+            geometry_q <= defect_if.geometry;
+            state      <= ST_LOAD;
           end
         end
 
