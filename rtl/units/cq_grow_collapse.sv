@@ -12,8 +12,8 @@ module cq_grow_collapse
     input logic decode_begin,
     input logic pass_begin,
 
-    // smallest need of the support updates in this cycle
-    input logic           need_valid,
+    // smallest need of the support updates in this cycle, PASS_STEPS_MAX
+    // when none leaves its edge open
     input cq_pass_steps_t need,
 
     // union and boundary responses, of which only the root state is read
@@ -60,7 +60,7 @@ module cq_grow_collapse
       if (pass_begin) begin
         need_min   <= cq_pass_steps_t'(PASS_STEPS_MAX);
         pass_steps <= next_steps;
-      end else if (need_valid && need < need_min) begin
+      end else if (need < need_min) begin
         need_min <= need;
       end
 

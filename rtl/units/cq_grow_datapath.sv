@@ -368,7 +368,6 @@ module cq_grow_datapath
   // ===========================================================================
 
   logic           support_busy;
-  logic           need_valid;
   cq_pass_steps_t need;
   cq_pass_steps_t pass_steps;
 
@@ -398,7 +397,6 @@ module cq_grow_datapath
       .token_word      (token_word),
       .token_neighbor  (token_neighbor),
       .busy            (support_busy),
-      .need_valid      (need_valid),
       .need            (need),
       .result_valid    (result_valid),
       .result_last     (result_last),
@@ -420,7 +418,6 @@ module cq_grow_datapath
       .rst_n       (rst_n),
       .decode_begin(decode_begin),
       .pass_begin  (pass_begin),
-      .need_valid  (need_valid),
       .need        (need),
       .link_done   (lane_link_done),
       .link_rsp    (uf_rsp),

@@ -37,7 +37,6 @@ module cq_grow_support
     output logic                                            busy,
 
     // smallest need of the updates that leave their edge open
-    output logic                                            need_valid,
     output cq_pass_steps_t                                  need,
 
     // results, in token order within each lane
@@ -512,14 +511,12 @@ module cq_grow_support
   // Smallest need
   // ===========================================================================
 
+  // PASS_STEPS_MAX never lowers the minimum that cq_grow_collapse keeps, so
+  // no valid goes with it
   always_comb begin
-    need_valid = 1'b0;
-    need       = cq_pass_steps_t'(PASS_STEPS_MAX);
+    need = cq_pass_steps_t'(PASS_STEPS_MAX);
     for (int bank = 0; bank < SUPPORT_BANKS; bank++) begin
-      if (bank_need_valid[bank]) begin
-        need_valid = 1'b1;
-        if (bank_need[bank] < need) need = bank_need[bank];
-      end
+      if (bank_need_valid[bank] && (bank_need[bank] < need)) need = bank_need[bank];
     end
   end
 

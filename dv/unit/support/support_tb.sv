@@ -96,7 +96,6 @@ module support_tb;
       .token_word      (token_word),
       .token_neighbor  (token_neighbor),
       .busy            (busy),
-      .need_valid      (),
       .need            (),
       .result_valid    (result_valid),
       .result_last     (result_last),
