@@ -7,6 +7,7 @@ VERILATOR   ?= verilator
 BUILD_D5    := $(ROOT)/build/tb_d5
 BUILD_D17   := $(ROOT)/build/tb_d17
 BUILD_MACRO := $(ROOT)/build/tb_d17_macro
+BUILD_MACRO_D5 := $(ROOT)/build/tb_d5_macro
 RESULTS     := $(BUILD_D5)/results
 MODEL_DIR   := $(BUILD_D5)/model
 MODEL_LIB   := $(MODEL_DIR)/libcqmodel.a
@@ -278,6 +279,12 @@ MACRO_FILES := $(wildcard $(ROOT)/dv/sram/*.sv $(ROOT)/dv/sram/*.f)
 $(eval $(call tb_build,$(BUILD_MACRO),17,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f))
 
 $(BUILD_MACRO)/Vcq_top__ALL.a: $(MACRO_FILES)
+
+$(eval $(call tb_build,$(BUILD_MACRO_D5),5,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f))
+
+$(BUILD_MACRO_D5)/Vcq_top__ALL.a: $(MACRO_FILES)
+
+build-d5_macro: $(BUILD_MACRO_D5)/Vcq_top
 
 FORCE:
 
