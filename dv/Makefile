@@ -2,15 +2,15 @@
 # Makefile  Testbench builds and the test regression
 # =============================================================================
 
-ROOT        := $(abspath ..)
-VERILATOR   ?= verilator
-BUILD_D5    := $(ROOT)/build/tb_d5
-BUILD_D17   := $(ROOT)/build/tb_d17
-BUILD_MACRO := $(ROOT)/build/tb_d17_macro
+ROOT           := $(abspath ..)
+VERILATOR      ?= verilator
+BUILD_D5       := $(ROOT)/build/tb_d5
+BUILD_D17      := $(ROOT)/build/tb_d17
+BUILD_MACRO    := $(ROOT)/build/tb_d17_macro
 BUILD_MACRO_D5 := $(ROOT)/build/tb_d5_macro
-RESULTS     := $(BUILD_D5)/results
-MODEL_DIR   := $(BUILD_D5)/model
-MODEL_LIB   := $(MODEL_DIR)/libcqmodel.a
+RESULTS        := $(BUILD_D5)/results
+MODEL_DIR      := $(BUILD_D5)/model
+MODEL_LIB      := $(MODEL_DIR)/libcqmodel.a
 
 include $(ROOT)/dv/ccache.mk
 
