@@ -2335,6 +2335,105 @@ median and the 99.9th percentile and the record output after it 135 and 181,
 against 120, 215, 140 and 181 before, so the release took only 5 cycles off
 the median and nothing off the tail of the record output.
 
+With the whole schedule built, the measured decode cycles are those of the
+table below. The first two rows come from the noise tests of the engine
+testbench (``make -C dv/unit/engine test``, 200 windows each) and the last
+from the d = 17 group of ``make sustain`` (50 windows). Each is compared with
+the same run before the overlapped step and the shorter dispatch.
+
+.. list-table:: Decode cycles at d = 17, w = 17 with the built schedule
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Condition
+     - Mean before
+     - Mean built
+     - Worst built
+   * - 0.1 %, class 0
+     - 280
+     - 253.6
+     - 437
+   * - 0.3 %, class 0
+     - 667
+     - 596.9
+     - 843
+   * - random classes
+     - 1,833
+     - 1,604.4
+     - 2,501
+
+The mean with random classes meets the 1,632 cycles of ``96*w`` on average
+with 1.7 % of room, and the longest decode of the sample exceeds it, so
+``SUSTAIN_WINDOW_MIN`` stays at the distance. The savings are smaller than
+the estimates above (1,433 to 1,525 cycles). The built fence opens only
+once the fusion store is empty and the lanes are idle, and the tokens of the
+next pass wait for the joined vertices of the step before, while the
+estimates took the restart chain at its best case.
+
+``make profile`` on the built schedule gives the figures below, over the
+same windows as section 6.1 (2,000 windows at 0.1 % and 500 for each of the
+other two conditions). The fence state is the wait between the last pop of a
+pass and the opening of the fence, and the drain state follows the last pass
+of a decode.
+
+.. list-table:: Growth profile at d = 17, w = 17 with the built schedule
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Per decode
+     - 0.1 %
+     - 0.3 %
+     - random classes
+   * - mean decode cycles, before the overlap
+     - 279.2
+     - 679.4
+     - 1,807.6
+   * - mean decode cycles, built
+     - 253.0
+     - 607.5
+     - 1,585.0
+   * - 99.9th percentile, before the overlap
+     - 502
+     - 1,097
+     - 4,214
+   * - 99.9th percentile, built
+     - 437
+     - 949
+     - 3,636
+   * - steps ``G``
+     - 1.7
+     - 2.0
+     - 6.3
+   * - passes
+     - 2.7
+     - 3.0
+     - 7.3
+   * - pass, popping
+     - 15.9
+     - 157.3
+     - 803.3
+   * - pass, after the last pop
+     - 15.4
+     - 33.0
+     - 88.6
+   * - fence state
+     - 76.2
+     - 78.5
+     - 214.2
+   * - drain state
+     - 16.2
+     - 16.1
+     - 16.2
+
+The fence state now takes the place of the union and check states of
+section 6.1 and is still the largest part after popping. A decode runs one
+pass more than it has steps. This matches the end of growth of section 6,
+which is known only at the last response of a step, so the last pass finds
+no active cluster and grows nothing. By the same profile 11.7, 14.4 and
+11.1 commit layers of a decode are released only when the last tree ends,
+so the release during peeling moves few records ahead of the end of
+peeling.
+
 6.2.7 Amendments to the algorithm
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -1608,13 +1608,13 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     figure("defect load", [](const DecodeFigures& row) { return row.load; });
     figure("pass, popping", [](const DecodeFigures& row) { return row.sum.issue; });
     figure("pass, after the last pop", [](const DecodeFigures& row) { return row.sum.drain; });
-    figure("union state", [](const DecodeFigures& row) { return row.sum.unions(); });
-    figure("check state", [](const DecodeFigures& row) { return row.sum.check; });
+    figure("fence state", [](const DecodeFigures& row) { return row.sum.unions(); });
+    figure("drain state", [](const DecodeFigures& row) { return row.sum.check; });
     figure("recovery scan", [](const DecodeFigures& row) { return row.sum.scan; });
-    figure("union and check, commit", [](const DecodeFigures& row) { return row.sum.commits(); });
-    figure("union and check, head walking", [](const DecodeFigures& row) { return row.sum.waits(); });
-    figure("union and check, commit held", [](const DecodeFigures& row) { return row.sum.held(); });
-    figure("union and check, table empty", [](const DecodeFigures& row) { return row.sum.empties(); });
+    figure("fence and drain, commit", [](const DecodeFigures& row) { return row.sum.commits(); });
+    figure("fence and drain, head walking", [](const DecodeFigures& row) { return row.sum.waits(); });
+    figure("fence and drain, commit held", [](const DecodeFigures& row) { return row.sum.held(); });
+    figure("fence and drain, table empty", [](const DecodeFigures& row) { return row.sum.empties(); });
     figure("peel defect intake", [](const DecodeFigures& row) { return row.peel_run; });
     figure("last tree end to last release", [](const DecodeFigures& row) { return row.tail; });
     figure("first release to last release", [](const DecodeFigures& row) { return row.spread; });
@@ -1635,12 +1635,12 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     std::printf("  per step (%zu steps)                 mean  p99.9   worst\n", steps.size());
     per_step("pass, popping", [](const StepCycles& step) { return step.issue; });
     per_step("pass, after the last pop", [](const StepCycles& step) { return step.drain; });
-    per_step("union state", [](const StepCycles& step) { return step.unions(); });
-    per_step("check state", [](const StepCycles& step) { return step.check; });
+    per_step("fence state", [](const StepCycles& step) { return step.unions(); });
+    per_step("drain state", [](const StepCycles& step) { return step.check; });
     per_step("recovery scan", [](const StepCycles& step) { return step.scan; });
-    per_step("union and check, commit", [](const StepCycles& step) { return step.commits(); });
-    per_step("union and check, head walking", [](const StepCycles& step) { return step.waits(); });
-    per_step("union and check, table empty", [](const StepCycles& step) { return step.empties(); });
+    per_step("fence and drain, commit", [](const StepCycles& step) { return step.commits(); });
+    per_step("fence and drain, head walking", [](const StepCycles& step) { return step.waits(); });
+    per_step("fence and drain, table empty", [](const StepCycles& step) { return step.empties(); });
     per_step("edge fills", [](const StepCycles& step) { return step.fills; });
 
     const TableLoad& table = profile_table;
@@ -1678,7 +1678,7 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
                 static_cast<unsigned long long>(table.percentile(0.999)),
                 static_cast<unsigned long long>(table.worst()), table.pass_worst, table.union_worst);
     std::printf("  pass: %.3f lane requests and %.3f commits per cycle, %.3f commits per cycle with a request in the "
-                "table; union and check: %.3f commits per cycle; %llu cycles with a lane held by a full table\n",
+                "table; fence and drain: %.3f commits per cycle; %llu cycles with a lane held by a full table\n",
                 table.pass_cycles ? static_cast<double>(table.pass_requests) / table.pass_cycles : 0.0,
                 table.pass_cycles ? static_cast<double>(table.pass_commits) / table.pass_cycles : 0.0,
                 table.busy_cycles ? static_cast<double>(table.busy_commits) / table.busy_cycles : 0.0,
