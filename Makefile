@@ -47,9 +47,10 @@ profile:
 formal:
 	$(MAKE) -C formal -j2
 
-# Mutant copies built and run side by side. With the regression's JOBS and
-# the two formal jobs this fills an 8-core machine during .ci/run.
-MUTANT_JOBS ?= 3
+# Mutant copies built and run side by side. The mutants outlast the other
+# targets of .ci/run by about an hour, so they take half of an 8-core
+# machine, at the lowest priority beside the formal jobs.
+MUTANT_JOBS ?= 4
 
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
