@@ -277,7 +277,9 @@ def prove_row(row, target):
     with open(config, "w") as handle:
         handle.write(eqy_config(row, target))
     log = os.path.join(target, "proof.log")
-    command = ["eqy", "-f", "-j", "2", "-d", os.path.join(target, "eqy"), config]
+    # The proof of m41 splits cq_uf into about 7,700 partitions, which two
+    # workers did not finish within the limit beside the other targets
+    command = ["eqy", "-f", "-j", "4", "-d", os.path.join(target, "eqy"), config]
     with open(log, "w") as handle:
         try:
             process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
