@@ -106,5 +106,14 @@ export HOLD_SLACK_MARGIN = 0.2
 export USE_FILL          = 1
 export PDN_TCL           = $(CQ_ROOT)/syn/pdn.tcl
 
+# The incremental global routing of the timing repair stops in cq_ingress
+# with GRT-0183 (heap underflow during 3D maze routing), a fault of the
+# installed OpenROAD. That unit skips the repair in global routing; its
+# placement and clock tree repair still run, and layout_check.py still
+# requires non-negative setup and hold slack on the extracted parasitics.
+ifeq ($(CQ_UNIT),cq_ingress)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # Corner slack and routing figures for layout_check.py
 export POST_FINAL_REPORT_TCL = $(CQ_ROOT)/syn/layout_report.tcl
