@@ -13,7 +13,7 @@ shown with a failing case and changed the architecture as stated. The last
 column names the test or run that covers it. Tests named ``name_dN`` run in
 ``make test``; engine cases run in the cq_grow, cq_uf and cq_peel testbench
 (``dv/unit/engine``), also in ``make test``. The status of each cover is
-kept in the known-issues list of the README.
+kept in ``doc/known_issues.rst``.
 
 1 First Review
 --------------
@@ -356,8 +356,8 @@ column.
      - none needed
 
 The review also pointed out that the walker pool figures of section 6.1
-and the README were measured with offers in the acceptance cycle. They
-were measured again by ``make profile`` on this design.
+and of the measured results were taken with offers in the acceptance
+cycle. They were measured again by ``make profile`` on this design.
 
 5 Planned Growth Schedule
 -------------------------

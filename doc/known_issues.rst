@@ -1,0 +1,573 @@
+..
+   ============================================================================
+   known_issues.rst  Missed targets and known weaknesses
+   ============================================================================
+
+Chandalar-QEC Known Issues
+==========================
+
+Every missed target, unbuilt feature and known weakness of this revision is
+listed here under a fixed number, by which the other documents cite it.
+In RTL simulation the records stay bit-exact with the model, and records of
+dropped rounds are flagged. The records of the synthesized netlist do
+differ from the model (issue 8), and issues 5, 9, 10, 11, 18 and 21 are
+weaknesses that could give a wrong record or a hang in cases that no test
+has shown. A test that fails because of an issue is named in
+``dv/tests/known_failures.txt`` and is reported by ``make test`` without
+failing it.
+
+The issues are summarized in the table below.
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 6 44 22 28
+
+   * - No.
+     - Issue
+     - Kind
+     - Effect on records
+   * - 1
+     - Commit latency above 600 cycles, not measured on this revision
+     - missed target
+     - late records
+   * - 2
+     - Stall bound missed at d = 17 with random weight classes
+     - missed target, known failure
+     - late records
+   * - 3
+     - Sustained window range limited to ``w >= d``
+     - feature limited
+     - none
+   * - 4
+     - Root table below four requests per cycle and above 100,000 cells
+     - missed target and aim
+     - none
+   * - 5
+     - Root table acyclicity bounded, or unbounded under a simulated
+       condition
+     - proof incomplete
+     - possible hang
+   * - 6
+     - Full-size timing below the 1.0 ns margin, earlier revision
+     - missed aim
+     - none
+   * - 7
+     - Four units not laid out
+     - sign-off missed
+     - none
+   * - 8
+     - Netlist records differ from the model, reset check not run
+     - sign-off missed
+     - wrong corrections on the netlist, cause not traced
+   * - 9
+     - Every macro row read, write beside a read assumed
+     - assumption
+     - possible wrong record
+   * - 10
+     - SRAM macro models written from datasheets, macro branch not linted
+     - assumption
+     - possible wrong record
+   * - 11
+     - Peel tree ranges rely on the reported cluster size
+     - weakness
+     - possible wrong record, after another fault
+   * - 12
+     - ``.ci/run`` over its half-hour aim
+     - missed aim
+     - none
+   * - 13
+     - Three mutants waived, one more than allowed
+     - missed target
+     - none
+   * - 14
+     - One start seed in the regression
+     - verification scope
+     - none
+   * - 15
+     - Five RAM wrappers under half of their macros
+     - area
+     - none
+   * - 16
+     - Possible wait of a record for its round
+     - weakness
+     - a bounded wait
+   * - 17
+     - Split of ``cq_grow`` not proved equivalent
+     - proof incomplete
+     - none
+   * - 18
+     - Forward-referenced port connections unchecked
+     - tool fault
+     - possible wrong netlist
+   * - 19
+     - Engine bench parts draw other bank and ready streams
+     - testbench
+     - none
+   * - 20
+     - Fusion events followed by count only
+     - checker strength
+     - none
+   * - 21
+     - Mutant m93 survives
+     - missed target
+     - possible hang or early end of growth
+   * - 22
+     - Sustained range table not derived again
+     - rule not met
+     - none
+   * - 23
+     - WORST_BACKLOG and WORST_LATENCY values not compared
+     - verification scope
+     - none
+   * - 24
+     - RTL not in the default Verible format
+     - rule not met
+     - none
+   * - 25
+     - A coverage miss passes in ``.ci/run``
+     - CI rule not met
+     - none
+
+1 Commit latency
+----------------
+
+The commit latency at d = 17 and 0.1 % is 737 cycles at the 99.9th
+percentile against 600 (``make latency``), down from 1,570 before the
+four-lane engine and from 749 before records were released during
+peeling (architecture section 6.2.4). Growth takes 420 cycles at the
+99.9th percentile against about 300 in the plan. The release change
+took the record output after the last peel only from 140 to 135
+cycles at the median, and its 99.9th percentile stays at 181 cycles,
+so most records still leave after peeling has finished. Why the count
+of final layers rises so late was not traced, and ``make profile``
+counts 11.7 of the commit layers of a decode at 0.1 % released only
+when the last tree ends. These figures were measured before the
+overlapped step of architecture section 6.2.1 and the shorter dispatch
+of section 6.2.5. The dispatch takes 12 cycles off the median dispatch
+time (33 to 21) and about 10 cycles off the mean commit latency in a
+shortened run of the latency probe. The overlapped step takes the mean
+growth of a decode at 0.1 % from 180 to 154.0 cycles in the engine
+testbench. ``make latency`` was started on this revision, but its two
+halves run at about 1,400 cycles a second each and need about 100
+minutes, and the run was stopped after 2,937 of the 5,100 windows of
+each half, before it printed a figure. Whether the target is met with
+the built schedule is therefore not known. The 17 records of a d = 17
+window take 170 beats, and a record can leave only after growth ends.
+With the parts measured before, 600 cycles less the 99.9th percentiles
+of dispatch and growth (41 and 420) leave 139 cycles for peeling and
+output, fewer than the 170 beats, although percentiles of parts do not
+add exactly.
+Growth of the next window overlapping peeling of the last was not
+built. The engine profile of architecture section 6.1, measured before
+the overlapped step, put the fixed cost in each step's pass drain
+(about 49 cycles a step at every noise level) and in the union and
+check phases, which the overlapped step removes. Steps in which no
+edge fills are rare (0.6 per decode with random weight classes), so
+the collapsed steps of architecture section 6.2.2, which
+apply several such steps in one pass, save little.
+
+2 Decodes with random weight classes
+------------------------------------
+
+Decodes with random weight classes are slow. A class-3 edge needs eight
+half-steps, and at d = 17 the mean decode of a w = 17 window with random
+classes is 1,604.4 cycles against 1,632 (``make sustain``, 1,833 before the
+overlapped step and the shorter dispatch), which leaves 1.7 % of room, while
+the longest decode of the sample takes 2,501 cycles. Such a configuration
+keeps up on average only. The output stall bound is then missed:
+``stall_smallest_window_d17`` (a known failure of ``make test``) has 20 of
+181 records over, worst 3,579 cycles against 3,264 (75 records and 5,133
+cycles before the overlapped step, 5,202 before the shorter dispatch and
+4,990 before walkers were offered after acceptance), and ``reconfig_d17`` of
+``make reconfig`` has 31 of 3,795 over, in epochs of d = 13, 15 and 17 with
+windows of the distance (2, 18 and 11 records), worst 3,534 cycles against
+2,880, and its worst record was not traced. Before the overlapped step it
+had 41 over, the worst a d = 13 record at 4,275 cycles, whose window waited
+behind the final-readout closure of a d = 15 epoch of nine layers, with
+growth and peeling of 3,717 and 1,459 cycles. The RTL without the shorter
+dispatch missed the bound on the same 41 records in the same sequence, worst
+4,316 cycles. On an earlier revision ``reconfig_d17`` had 105 of 3,761 over,
+worst 5,142 cycles against 3,264. Ending peel trees with their search raised
+the first figure from 65 records and 4,622 cycles, because the last leaves
+of every tree are now expanded.
+
+In that earlier ``reconfig_d17`` run the closure of a d = 3 epoch of seven
+rounds (rounds 354 to 357) is held 139 cycles over its bound of 576 cycles.
+It becomes decodable while the final readout window of the d = 15 epoch
+before it is still being decoded (22 layers with random classes, 1,304
+cycles, of which 934 are growth of graph X). Only the first window after a
+closure is given the bound of the closed epoch, and here the closure is the
+second. Its commit also waits 65 cycles for a frame buffer, because both
+buffers still hold records of the two windows ahead of it. The windows are
+decoded one at a time in order, and no wait in this sequence is a design
+fault.
+
+Until this revision the arms of ``reconfig_d17`` and ``reconfig_d5`` were
+drawn from the random stream of the harness, which is also drawn in every
+cycle for TREADY, the idle input pins and the packet jitter. Every change in
+cycle counts therefore gave another sequence of activations from the same
+seed. The figures of 105 of 3,761 and 49 of 3,636 records over, and the 149
+of 3,633 of a trial build of the shorter dispatch, come from three different
+sequences and cannot be compared. The arms are now drawn from a stream of
+their own, so every revision runs the same activations and records.
+
+3 Sustained window range
+------------------------
+
+Because of the same tails, the sustained range holds only windows of at
+least the distance (``SUSTAIN_WINDOW_MIN[d] = d``, interface section 5.6).
+With every weight class 0 the rule would admit windows down to 3 at d = 3 to
+7.
+
+4 Root table rate and size
+--------------------------
+
+The root table accepts a request on every port in a cycle, but each link a
+find follows costs four cycles, and defects, unions and boundary requests
+commit one per cycle. Neither a shorter link nor two commits per cycle is
+built. The request table holds 32 requests at ``MAX_DISTANCE`` 17, and a
+pool of 24 walkers walks their operands. Growth never holds more than 32
+requests. While walkers were offered in the acceptance cycle, the engine
+decoded in the same cycles as with 64 entries of two walkers each, although
+up to 31 sides waited for a walker in the busiest union phases. Offering
+them from the cycle after acceptance adds 6.7 cycles to the mean decode at
+d = 17 and 0.1 %, and 33.5 with random weight classes, and up to 35 sides
+wait (``make profile``).
+
+With every port offering finds in every cycle, as in the root table
+testbench, the 32 entries fill, and finds run at 1.81 per cycle at d = 17
+(2.34 with 64 entries).
+
+One root table counts 175,041 generic cells at full size
+(``make unit-size TOP=cq_uf``), against 100,000 aimed for. That count is of
+the revision of the select trees of ``cq_uf_schedule``, before the pass tags
+widened the table word. Smaller sizings were measured with the same target
+and with ``make profile`` in copies of that revision with the pool and table
+sizes changed, which are not kept in the repository. A pool of 12 walkers
+and a table of 16 entries bring it to 91,170 cells, but the decode then
+takes longer in every condition of ``make profile`` (1,905.8 against 1,809.5
+cycles in the mean with random weight classes, 4,588 against 4,211 at the
+99.9th percentile). A pool of 16 walkers raised every mean as well, to
+1,814.2 cycles with random classes, in a run on the revision before the
+select trees of ``cq_uf_schedule``, which leave the cycles unchanged. With
+those trees it counts 141,232 cells, and it was not profiled again. Neither
+sizing is built. This is the second attempt at the cell count, after the
+walker pool, and ``syn/README.rst`` section 3.6 gives the cells of each
+sub-block.
+
+5 Bounded root table proofs
+---------------------------
+
+The root table proofs of the whole unit are bounded (depths 29 and 10). They
+drive lane 0 and the peel port from reset and lane 0 alone from a forest, on
+the 16-entry table and 8-walker pool of the reduced build. Request order,
+one response per request and the union-by-size rule are proved unbounded
+with all five ports driven and the walker pool, the operand sides and the
+banks abstract (``uf_serial``). Acyclicity is proved unbounded for any
+request sequence on the condition that the requests at the head of the table
+see current table words (``head_side_current``), and that condition is
+checked in simulation only, because neither a bounded proof of it with two
+lanes nor an unbounded proof with the sides kept finished in time. The
+32-entry table and path-halving writes beyond the bounds are checked in
+simulation only. On the root table of this revision, run on their own beside
+other jobs, the check from reset takes 195 s and its cover 439 s of their
+600 s limit, and the forest check 233 s and its cover 547 s of 1,200 s.
+``make formal`` on the revision before the overlapped step, on a machine
+shared with one other run, took 181, 381, 218 and 364 s.
+
+In the ``.ci/run`` of this revision the cover from reset ran out of its
+limit (603 s) beside the regression, coverage, mutants and, for 14 minutes,
+a latency measurement. It reached its cover point after 315 s and spent the
+rest writing the trace files that SymbiYosys always writes for a reached
+cover (a Verilog testbench, a constraints file and a witness), which its
+options cannot turn off. ``.ci/run`` now runs the regression, coverage and
+mutants at nice 19 instead of 10, and that setting was not yet timed. The
+cover has little room left on a busy machine. An abstract proof of the links
+does not check the content of responses, so a stale-root lock removed in a
+copy of the design still passes it.
+
+6 Full-size timing margin
+-------------------------
+
+The full-size design of the four-lane engine with the walker pool
+synthesizes in 56 minutes and meets setup before placement with little room
+(``make sta FLOW_VARIANT=units``): worst slack 0.248 ns at the slow corner
+and 5.494 ns at the fast one, no failing endpoint, but 83 endpoints below
+the 1.0 ns required outside the SRAM access paths, all in ``cq_uf``. They
+run from the state of a walker through the free-walker ranks of the
+assignment stage into the assignment offset (63 and 66 levels of logic) and
+into the state of the request sides (53 to 59 levels). This is the second
+full-size timing of the four-lane engine, so the miss of the 1.0 ns margin
+stands with this figure. The first, with walkers offered in the acceptance
+cycle, missed setup by 0.803 ns with 2,580 failing endpoints. The run was of
+the revision before the select trees of ``cq_uf_schedule``. Since then the
+root table word has grown from 63 to 78 bits with the pass tags, and the
+overlapped step, the shorter dispatch and the release during peeling have
+changed the engine units and ``cq_window``. None of these revisions was
+synthesized at full size. The SRAM access paths keep 2.790 ns from a macro
+and 9.114 ns to one against 2.08 ns, every unit but ``cq_uf`` keeps at least
+2.79 ns, and no input port reaches an output port. The three runs before the
+walker pool, with two walkers per table entry, did not finish synthesis. The
+reduced-build figures are worst slack 2.25 ns at the slow corner, no
+endpoint below 1.0 ns outside the SRAM access paths, SRAM access paths 4.94
+ns against 2.08 ns and no input-to-output path
+(``make sta CQ_DISTANCE=5 FLOW_VARIANT=d5``, on the revision with the round
+table in a RAM). That build keeps the root table and most of the support
+table in flops, so its paths are shorter than those of the full size. Every
+figure is taken before placement, with no wire delay and an ideal clock,
+``rst_n`` as a false path and macro inputs with negative hold slack left for
+repair after clock tree synthesis. The support table update path of
+``cq_grow`` has 27 levels of generic gates, counted with Yosys on the unit
+alone, above the aim of about 25. In the reduced build the worst path of
+``cq_grow`` has 4.54 ns of slack.
+
+7 Layout
+--------
+
+Layout has been run for ``cq_status``, ``cq_egress``, ``cq_cfg``,
+``cq_window``, ``cq_graph`` and ``cq_frame`` of the reduced build only
+(``make pnr UNIT=<name>``). The ``cq_window`` run is of the revision
+before the shorter dispatch, which changes ten lines of that unit, and
+was not repeated. The ``cq_ingress`` run stopped in global routing with
+the router error GRT-0183 (heap underflow during 3D maze routing) while
+timing repair rerouted nets, a fault of the installed OpenROAD
+(``syn/README.rst`` section 4). ``cq_ingress``, ``cq_peel``,
+``cq_grow`` and ``cq_uf`` are not laid out, so ``make pnr`` fails.
+Each unit is timed with the port budgets of the whole block (3.12 ns
+of input and output delay), which is pessimistic for a path that runs
+through a unit from port to port.
+
+8 Gate-level records
+--------------------
+
+``make gate`` was run once, on a revision before the overlapped step
+and the shorter dispatch, and failed. Its reduced-build synthesis took
+78 minutes. ``gate_d3`` on the netlist (Verilator, with the Liberty
+functions of the cells and the SRAM macro models, 62 minutes to
+compile) stopped at the first record of graph X: the model sets the
+correction bit of qubit (1,1), and the netlist set that of qubit
+(1,0), the bit below it. The same test passes on the RTL. Whether
+the fault lies in the design, in synthesis, in the flattening of the
+netlist with the Liberty functions or in the macro models was not
+traced, so a record of the synthesized block can differ from the
+model. Seven short d = 3 and d = 5 tests with syndrome traffic fail on
+the netlist in the same way, a correction moved to another edge of the
+same defect or lost, in records of both graphs, while the register
+test passes. The same seven pass on the current RTL built on the SRAM
+macro models at ``MAX_DISTANCE`` 5 (``make -C dv build-d5_macro``), so
+the RAM wrappers and the macro models are not the cause at the RTL
+level. The reset check from X in Icarus did not run, because its
+compile step read the SRAM model list from the wrong folder. That is
+mended in ``dv/Makefile`` and was not run again. Earlier, the reset
+check on the RTL as Yosys elaborates it (``make -C dv gate-reset-rtl``)
+found ``m_axis_tlast`` unknown after a reset from unknown state, and
+the egress now drives TLAST from a register that reset clears.
+
+9 Macro row reads
+-----------------
+
+Every row of a deep two-port RAM reads on each request, so that no logic
+sits in front of a macro input. The visit list of ``cq_peel`` reads 15
+macros where 3 are needed, and four other wrappers read 3 where 1 is needed
+(``syn/README.rst`` section 3.2). Decoded row enables need callers that
+present the read one cycle ahead. The wrappers rely on a macro write
+completing beside a read of another address of the same macro.
+
+10 SRAM macro models
+--------------------
+
+The SRAM macro models in ``dv/sram`` are written from the macro datasheets,
+not taken from the PDK, because the PDK models return the old word beside a
+write of the same address where the datasheet leaves it undefined. A
+difference between the models and the macros would go unseen, also at gate
+level. The macro branch of the wrappers is not covered by ``make lint``, and
+its builds warn on the unused read port of each macro.
+
+11 Peel tree ranges
+-------------------
+
+A cluster tree in ``cq_peel`` ends with its breadth-first search, but the
+cluster size that the root table reports still reserves the visit range of
+the tree. A size that is too small would let the tree write into the range
+of the next one. Only the assertions of the checker catch such a size, and a
+size that is too large leaves unused indices.
+
+12 CI wall time
+---------------
+
+The half-hour aim of ``.ci/run`` is missed. Its targets run side by side,
+and its wall time is that of ``make mutants``, whose 75 enabled rows outlast
+the other targets by about an hour. In the run of this revision, stopped
+after 95 minutes, the tests took 34 minutes, coverage 54 and formal 28
+beside the mutants. The engine rows are the slowest, because each builds the
+engine testbench and runs it until its first failure. ``make mutants`` now
+runs four copies at once and each eqy proof with four workers, which was not
+yet timed. The test builds compile through ccache, which cuts the engine
+build from 658 s cold to 47 s (``make -C dv/unit/engine build``) and the d5
+build from 449 s to 37 s (``make -C dv build-d5``).
+
+13 Waived mutants
+-----------------
+
+Three mutants are waived as equivalent by reasoning, one more than the
+target allows. Each changes the reset value of a register that is loaded or
+cleared before any output can see it, and eqy starts its partitions from
+arbitrary state rather than from reset. They are m24 (``armed_bank_q`` of
+``cq_cfg``, loaded by every arm before the state leaves IDLE), m48
+(``recent_q`` of ``cq_peel_reverse``, shifted out three cycles after reset,
+while no op reaches the data stage before the sixth) and m92 (``join_tail``
+of ``cq_grow``, cleared in the first cycle after reset because the join
+collector is empty, while growth stays in the sweep of the support table for
+1,230 cycles). The argument for m24 holds at the block level only, because
+``cq_cfg`` shows a different ``pending_bank`` while idle, which
+``cq_ingress`` reads only during a claim. m60 writes one entry past an
+unpacked array, which Verilator folds onto entry 0 without a warning, so the
+engine bench failed on it. It is proved equivalent with eqy instead. m71
+reads one entry past the walker arrays of ``cq_uf``. It was killed while the
+bench build gave that undefined read a random value that changed a response,
+and it survived the root table bench once walkers were offered from the
+cycle after acceptance. It is proved equivalent with eqy with undefined
+values read as zero, which is how a simulator resolves the ``if`` that uses
+the read, so a synthesis tool could still build it differently. m67 sets the
+diagonal of the age matrix of ``cq_uf_schedule``. It was killed while the
+arbiters read the whole matrix, and it is proved equivalent with eqy since
+they compare each pair of walkers once and never read the diagonal. m77, m86
+and m87 change a compare only where both of its outcomes give the same
+value, and each is proved equivalent with eqy on its own module
+(``cq_uf_commit`` and ``cq_peel_release``). m82 raised the valid bit of the
+smallest need of the support banks in cycles in which no bank gave a need.
+The need is then ``PASS_STEPS_MAX``, which never lowers the minimum of
+``cq_grow_collapse``, so the bit was redundant and was removed from the
+design with the row. Sixteen rows whose lines were removed by rewrites (m46,
+m47, m52, m53, m80 and m82 among them), and m17 and m57, which do not
+elaborate, are retired and marked ``removed``.
+
+14 Random start state
+---------------------
+
+Every Verilator build starts each word of every RAM, FIFO and unreset entry
+array from a value of its own, under the start seed that each run prints as
+``RAM start seed``. The regression still runs every top-level test from the
+one seed of ``make test``, and ``random_start_d17`` adds two more start
+states at full size, fixed by its test seed. The fills exist in Verilator
+builds only.
+
+15 Macro fill
+-------------
+
+Five RAM wrappers fill less than half of their macros at ``MAX_DISTANCE`` 17
+(``syn/README.rst`` section 3.2): the descriptor queue of ``cq_ingress`` (27
+%), the ring of ``cq_window`` (48 %), the round table of ``cq_frame`` (24
+%), the time-edge support banks (41 %) and the fusion store parts of
+``cq_grow`` (47 %).
+
+16 Round table read queue
+-------------------------
+
+``cq_frame`` reads the round of each record from its round table into a
+queue of four entries ahead of the record head. A record released within
+about four cycles of its commit waits for that read. No test has shown such
+a wait. The latency run of this revision includes the round table, and its
+record output part (median 140, 99.9th percentile 181 cycles) is no longer
+than in the run made before the table was built (143 and 181).
+
+17 Equivalence of the cq_grow split
+-----------------------------------
+
+The split of ``cq_grow`` into step control and datapath is checked by
+simulation only. Its eqy proof against the unsplit module did not finish,
+while those of ``cq_ingress``, ``cq_peel_tree`` and ``cq_peel`` passed at
+``MAX_DISTANCE`` 5. The eqy settings of ``dv/mutants/mutants.py`` can
+black-box ``cq_sram_2p`` only where every RAM is 64 bits wide, because a
+black box takes the default width, and its pdr fallback cannot take unpacked
+register arrays.
+
+18 Forward-referenced port connections
+--------------------------------------
+
+A port connection inside a generate block that names a signal declared later
+in the module was elaborated by slang as a one-bit implicit net, while
+Verilator resolved it to the later declaration. Neither ``make lint`` nor
+the bounded root table proofs reported it on an earlier revision of the
+walker pool, and an unbounded proof attempt found it. The design declares
+every such signal ahead of its use, and no check of the build enforces that.
+Neither slang 11.0 nor Verilator 5.052 has a warning or option that reports
+it. In small cases with the connection inside a generate loop or a nested
+generate block, both tools and Yosys ``read_slang`` resolved the name to the
+later declaration, so the fault was not reproduced. Slang reports a use
+before declaration only outside a generate block.
+
+19 Engine testbench parts
+-------------------------
+
+The engine testbench parts (``+part``) draw the per-cycle bank and ready
+stream of the bench from its start, so the directed and noise parts see
+other bank selections and ready gaps than the same tests in one process.
+``engine_reverse_held`` draws its ready stream from a seed of its own and
+sees the same stream in both. Each part decodes the window of the
+first-decode test after reset, so that its first test does not wait for the
+sweeps after reset, and checks its records but not its cycle bound. The
+decodes, toggles, carries and noise figures of every test are the same as in
+one process.
+
+20 Fusion event checks
+----------------------
+
+The request pass checks of ``cq_grow_check`` (architecture section 6.2.1)
+follow every popped group to the finds of its vertices, but follow fusion
+events only by a count of the events in flight. They check that events of
+one pass only are in flight and that every union and boundary request
+carries that pass, not the pass of each event on its own.
+
+21 Surviving mutant m93
+-----------------------
+
+Mutant m93 survives its engine testbench run. It keeps the mark of
+``cq_grow`` that a vertex was pushed in the step set across the last
+response of the step. The mark decides the end of growth only when a step of
+active clusters pushes no vertex, which no test brings about, and whether a
+decode can reach that case was not decided. The row is marked ``known`` in
+``dv/mutants/mutants.tsv``, and ``make mutants`` reports it without failing.
+22 Sustained range table not derived again
+------------------------------------------
+
+Interface section 5.6 requires its table of decode cycles to be derived
+again whenever the engine changes. The table was measured before the
+overlapped step and the shorter dispatch. On this revision ``make sustain``
+ran only its d = 17 group, which gives a mean decode of 1,604.4 cycles for a
+w = 17 window with random weight classes against 1,833 in the table, and the
+groups of d = 3 to 15 were stopped to free the machine.
+``SUSTAIN_WINDOW_MIN`` therefore stays at the distance without having been
+checked on the built schedule.
+
+23 Worst backlog and latency registers
+--------------------------------------
+
+No test compares the values of ``WORST_BACKLOG`` and ``WORST_LATENCY`` with
+an expected value, because the reference model masks reads of both. The
+checker of ``cq_status`` asserts only that ``WORST_BACKLOG`` is never below
+``BACKLOG`` and that ``WORST_LATENCY`` is never below the latency of a
+record just sent, so a register that counts too high would go unseen.
+``make throughput`` prints ``WORST_BACKLOG`` beside the largest backlog that
+the harness counts (both 43 rounds in the run of this revision), and
+``make latency`` prints ``WORST_LATENCY``, but neither compares them.
+
+24 Verible format
+-----------------
+
+The RTL is formatted by hand, with declarations and named port connections
+aligned in columns. The installed ``verible-verilog-format`` with its
+default settings reformats 34 of the 79 RTL files (``--verify``, run on each
+file by hand), mostly in that alignment. The repository holds no Verible
+settings that reproduce the hand format, and ``make lint`` does not check
+the format.
+
+25 Coverage misses in .ci/run
+-----------------------------
+
+``.ci/run`` reports ``make coverage`` as passed when it fails but still
+prints a coverage figure. That is the case for a missed cover point, a total
+below 90 % and a failed test in a coverage build. A coverage target that
+could not run still fails. The run of this revision hit every cover point
+with 96.4 %, so the rule changed nothing there, but a later miss would pass
+``.ci/run`` and has to be found in its log.

@@ -1,0 +1,293 @@
+..
+   ============================================================================
+   results.rst  Measured results of the decoder
+   ============================================================================
+
+Chandalar-QEC Measured Results
+==============================
+
+Every figure below was measured by the make target named beside it, at the
+distances and noise levels given in its row. Known issues are cited by
+their number in ``doc/known_issues.rst``, and a figure that misses its
+target is listed there as well.
+
+1 Revisions
+-----------
+
+The tests, coverage, formal proofs and mutants come from one run of
+``.ci/run`` on the RTL of this revision. Since that run the run priorities
+of ``.ci/run``, the number of mutant copies of ``make mutants``, the eqy
+workers of ``dv/mutants/mutants.py`` and a layout setting of ``cq_ingress``
+in ``syn/config.mk`` have changed, while the RTL has not. The throughput
+and reconfiguration runs, the engine cycles, the growth profile and the
+d = 17 group of the sustained-range sweep were made on the same RTL. The layout and gate-level rows and every figure marked as earlier
+name the revision they were measured on.
+
+2 Requirement Targets
+---------------------
+
+The figures measured against the throughput, latency, accuracy and
+reconfiguration targets are listed below.
+
+.. list-table:: Requirement targets
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Throughput at d = 17, 0.3 %, 20,000 rounds
+     - no overrun
+     - 0 rounds dropped, 20,000 records bit-exact, largest backlog 43
+       rounds (45 before the overlapped step and the shorter dispatch)
+     - ``make throughput``
+   * - Commit latency at d = 17, 0.1 %, 99.9th percentile
+     - 600 cycles
+     - 737 cycles over 10,196 windows (mean 496, max 859), on the
+       revision before the overlapped step and the shorter dispatch.
+       Median and 99.9th percentile of the parts: until dispatch 33 and
+       41, growth 204 and 420, peeling 120 and 215, record output 135 and
+       181. A run on this revision was stopped after 2,937 windows of
+       each half to leave the machine to ``.ci/run``, before it printed a
+       figure (known issue 1)
+     - ``make latency``
+   * - Logical failure rate per round at 0.3 %, reference model
+     - falls from d = 5 to 9 to 13
+     - d = 5: 1.34e-4 (134 failures in 1.0e6 rounds, 95 % interval
+       1.12e-4 to 1.59e-4), d = 9: 5.24e-7 (22 in 4.2e7, 3.28e-7 to
+       7.93e-7), d = 13: 3.21e-8 (1 in 3.12e7, 8.1e-10 to 1.79e-7). Falls
+       from 5 to 9 and from 9 to 13 at 95 % confidence
+     - ``make accuracy-long``
+   * - RTL against the model at d = 9, 13 and 17, 0.3 %
+     - bit-exact
+     - 540, 780 and 2,040 records bit-exact, none dropped, no logical
+       failure in 15, 15 and 30 readouts, on the revision before the pass
+       tags of the root table, not run since
+     - ``make accuracy``
+   * - 200 random reconfigurations at d = 3 and 5
+     - no lost, duplicated or misordered record, stall at most one window
+     - none lost in 3,211 records, none over the stall bound, worst 532
+       cycles against 576 (568 before the overlapped step and 569 before
+       the shorter dispatch). Before its arms had a stream of their own, a
+       run of the shorter dispatch drew a sequence of 3,187 records with 3
+       over the bound at d = 3, worst 616 cycles
+     - ``reconfig_d5`` of ``make reconfig``
+   * - 200 random reconfigurations at ``MAX_DISTANCE`` 17, every odd d
+     - the same
+     - none lost in 3,795 records, every reason code drawn, 31 records
+       over the stall bound (known issue 2), worst 3,534 cycles against
+       2,880, so ``make reconfig`` fails. Before the overlapped step 41
+       records, worst 4,275 cycles, and before the shorter dispatch the
+       same 41, worst 4,316 cycles
+     - ``reconfig_d17`` of ``make reconfig``
+
+3 Verification
+--------------
+
+The regression, coverage, mutant and proof figures and the wall time of
+``.ci/run`` are listed below, with the runs from random start state and on
+the SRAM macro models.
+
+.. list-table:: Verification
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Unit and top-level tests
+     - all pass
+     - 113 passed, 0 failed, 1 known failure (known issue 2), in 34
+       minutes in the ``.ci/run`` of this revision
+     - ``make test``
+   * - Line and branch coverage of ``rtl/units``
+     - 90 %, every cover point hit
+     - 96.4 %, 65 of 65 cover points hit, one of them a bench point of
+       the root table bench (test plan section 4), in 54 minutes
+     - ``make coverage``
+   * - Mutants killed
+     - every row killed, at most two waived
+     - 75 enabled rows. The ``.ci/run`` of this revision was stopped after
+       95 minutes with 41 rows printed in table order: 37 killed, m16
+       proved equivalent with eqy, m24 and m48 waived (known issue 13) and
+       m41 out of its 1,200 s proof limit, its eqy proof of ``cq_uf``
+       having reached 6,620 of about 7,700 partitions with two workers.
+       The same proof alone with two workers on a lightly loaded machine
+       passed in 976 s. Proofs now run with four workers, which was not
+       yet timed in ``.ci/run``. Of the rows after them, m60, m67, m71, m77, m86 and
+       m87 were proved and m93 ended as a known survivor in that run, and
+       m76 to m93 gave 12 killed, 4 proved, 1 waived by reasoning (m92)
+       and 1 known survivor (m93, known issue 21) in runs of their own
+       (``mutants.py run --ids``)
+     - ``make mutants``
+   * - Formal proofs (record order, epoch switch, root table)
+     - all pass
+     - 15 of 16 tasks pass in the ``.ci/run`` of this revision (28
+       minutes). The cover of the root table check from reset reached its
+       cover point at step 27 after 315 s and ran out of its 600 s limit
+       (603 s) while writing its trace files, on a machine that also ran
+       latency measurement for its first 14 minutes (known issue 5).
+       The three root table proofs pass on the root table of this
+       revision in a run of their own beside other jobs: the check from
+       reset 195 s and its cover 439 s of their 600 s limit, the forest
+       check 233 s and its cover 547 s of 1,200 s, ``uf_serial`` order,
+       links and cover
+     - ``make formal``
+   * - Wall time of ``.ci/run``
+     - 30 minutes
+     - more than 95 minutes for the run of this revision, stopped before
+       its mutants ended, with a latency measurement beside it for its
+       first 14 minutes (known issue 12). Lint 129 s, elaboration 221 s,
+       tests 34 minutes, coverage 54 and formal 28, all side by side
+     - ``bash .ci/run``
+   * - Random start state at full size
+     - records bit-exact from the first round after reset
+     - ``random_start_d17`` passes, three power-ons from random RAM and
+       register contents, 80 records each. ``make test`` runs every
+       top-level test from the start seed 7. Runs of the top-level tests
+       from the start seeds 1001, 2002 and 3003, made outside any make
+       target on the revision before the units were split, also passed
+     - ``make test``
+   * - RAM wrappers on the SRAM macro models
+     - every shape of both builds matches a plain array
+     - 26 shapes of the two builds and 2 more, 20,000 cycles on three
+       seeds each, no error; ``d17_macro_noisy_d17`` passes with every
+       wrapper built from macro models
+     - ``make test`` (``dv/unit/common``)
+
+4 Engine
+--------
+
+The decode cycles, the growth profile and the request rates of the engine
+are listed below.
+
+.. list-table:: Engine
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Engine cycles per decode at d = 17, w = 17, 200 windows each
+     - decode of a window within 1,632 cycles at 0.3 %
+     - 0.1 %: mean 253.6, worst 437 (growth 154.0, peeling 99.6 on
+       average); 0.3 %: mean 596.9, worst 843 (growth 362.7, peeling
+       234.3). Before the overlapped step: 280 and 490, 667 and 942
+     - ``make test`` (``dv/unit/engine``)
+   * - Same with random weight classes, w = d
+     - within ``96*d`` cycles on average
+     - d = 17: mean 1,604.4 against 1,632, worst 2,501 over 50 windows.
+       The groups of d = 3 to 15 were stopped to free the machine and
+       were not measured on this revision. Before the overlapped step and
+       the shorter dispatch: d = 11: 578, d = 13: 906, d = 15: 1,173,
+       d = 17: 1,833
+     - ``make sustain``
+   * - Growth schedule at d = 17, w = 17, random weight classes, 0.3 %
+     - none
+     - mean decode 1,585.0 cycles and 3,636 at the 99.9th percentile with
+       the overlapped step and the shorter dispatch, against 1,807.6 and
+       4,214 before them. 6.3 steps and 7.3 passes per decode. A decode
+       spends 803.3 cycles popping, 88.6 after the last pop and 214.2 in
+       the fence state on average (architecture section 6.2.6)
+     - ``make profile``
+   * - Root table requests per cycle, four lanes and peel offering in
+       every cycle
+     - 4
+     - whole decodes d = 3: 0.42, d = 5: 0.99, d = 17: 1.23. In the phases
+       of growth at d = 17: finds 1.81, finds with peel 2.03, unions 0.94,
+       defects 0.99 (known issue 4), measured when the walker pool was
+       built, before the pass tags
+     - ``make test`` (``dv/unit/uf``)
+   * - Support-table edge updates in the engine tests
+     - none (the four lanes can send 4 per cycle)
+     - 2.59 per pass cycle, 2.66 per cycle with a read (1.66 and 2.50
+       before the overlapped step)
+     - ``make -C dv/unit/engine test``, every engine test in one process
+   * - Memory sweeps after reset at ``MAX_DISTANCE`` 17
+     - a stream started in the first cycle after reset loses no round
+     - support table 1,230 cycles, root table 613 cycles;
+       ``start_after_reset_d17`` passes
+     - ``make test``
+   * - First decode after reset at d = 17, w = 17, three defects
+     - done within 1,230 cycles of reset plus its decode time when repeated
+     - done 1,401 cycles after reset against 1,401, which the bound
+       allows (788 cycles from the offer at cycle 613, 171 when
+       repeated). Before the pass tags: 1,406 against 1,407 (793 and
+       177)
+     - ``make test`` (``dv/unit/engine``)
+
+5 Synthesis and Timing
+----------------------
+
+The timing before placement and the generic cell counts are listed below.
+``syn/README.rst`` gives the synthesis settings and the figures of each
+unit.
+
+.. list-table:: Synthesis and timing
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Worst setup slack at 96 MHz before placement, slow and fast
+       corners
+     - positive, 20 % slack on SRAM paths, 1.0 ns on other paths
+     - Full size, four lanes, walker pool, on the revision before the
+       select trees of ``cq_uf_schedule`` and the pass tags: 0.248 ns and
+       5.494 ns, no failing endpoint, 83 endpoints below 1.0 ns outside
+       SRAM paths, all in ``cq_uf``, SRAM paths 2.790 ns (known issue 6).
+       ``MAX_DISTANCE`` 5, on the revision with the round table in a RAM:
+       2.25 ns and 5.18 ns, no endpoint below 1.0 ns outside SRAM paths,
+       SRAM paths 4.94 ns
+     - ``make sta FLOW_VARIANT=units``, ``make sta CQ_DISTANCE=5
+       FLOW_VARIANT=d5``
+   * - Paths from an input port to an output port
+     - none
+     - none at ``MAX_DISTANCE`` 5 and none at full size (at least
+       10,000 before the port registers), in the timing runs of the row
+       above
+     - ``make sta``
+   * - Generic cells per unit, full size
+     - none
+     - 1,159,086 cells and 132,851 flops before the walker pool, of which
+       the two root tables held 844,942 cells. One root table with the
+       pool, on the revision of the select trees and before the pass tags:
+       175,041 cells and 14,725 flops, against 422,339 and 22,650
+       before the pool (known issue 4, ``syn/README.rst`` section 3.6)
+     - ``make unit-size``, ``make unit-size TOP=cq_uf``
+
+6 Layout and Gate Level
+-----------------------
+
+The layout of the reduced build and the checks of its netlist are listed
+below.
+
+.. list-table:: Layout and gate level
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Layout at 96 MHz, ``MAX_DISTANCE`` 5, unit by unit
+     - every net routed, no router DRC violation, no negative setup or
+       hold slack at the slow and fast corners
+     - ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
+       ``cq_graph`` and ``cq_frame`` pass: WNS 0.855, 3.626, 1.540, 2.209,
+       2.512 and 2.374 ns slow, 2.872, 3.945, 3.123, 3.369, 5.425 and
+       3.418 ns fast, worst hold 0.200, 0.193, 0.198, 0.165, 0.190 and
+       0.165 ns, no DRC violation. ``cq_ingress`` stopped with a router
+       error, and the other three units are not laid out (known issue 7)
+     - ``make pnr UNIT=<name>``
+   * - Gate-level checks of the reduced-build netlist
+     - control outputs known after reset, one top-level test passes
+     - ``gate_d3`` fails at the first record on the netlist of a revision
+       before the overlapped step and passes on the RTL, and the reset
+       check did not run (known issue 8)
+     - ``make gate``
