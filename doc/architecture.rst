@@ -2270,7 +2270,11 @@ measures both graphs and the record output, so the latency rows assume that
 the slower graph of a window saves the whole bound. The falls of the 99.9th
 percentile are added as if they came from the same decodes, which they need
 not. No median of the commit latency was measured (the 491 of ``make
-latency`` is a sum of part medians), so none is estimated.
+latency`` is a sum of part medians), so none is estimated. The measured
+column gives ``make latency`` and ``make profile`` on the revision on which
+the schedule was planned, while the root table still offered walkers in
+the acceptance cycle. The later runs of ``make latency`` are given
+further below.
 
 .. list-table:: Estimated figures of the planned schedule
    :header-rows: 1

@@ -556,9 +556,15 @@ the table shows the window ``d - 1`` for each.
 
 With every weight class 0 the limits hold down to the window in the last
 column, so the range is set by the random classes. Note that with random
-classes the window ``w = d`` also misses the limits at every distance, and
-at ``d = 17`` its mean decode exceeds ``w`` rounds. The whole table must
-be derived again whenever the engine changes.
+classes the window ``w = d`` also misses the limits at every distance. The
+whole table must be derived again whenever the engine changes.
+
+The table was measured before the overlapped step and the shorter
+dispatch of the engine and has not been derived again since. On the
+present engine only the ``d = 17`` group was measured, with a mean decode
+of 1,604.4 cycles and a longest decode of 2,501 cycles for ``w = d``
+(``make sustain``), so the mean no longer exceeds ``w`` rounds (1,632
+cycles).
 
 6 Register Map
 --------------
@@ -896,11 +902,10 @@ the reference, the sequence state, the counters and the errors, and reloads
 both banks with the default. A record that was partly sent is cut off. The
 APB acts on transfers from the first cycle after reset, and the input takes
 beats from the second. The decoder starts its first
-window once its internal memories are initialized, which takes fewer than
-8,000 cycles at ``MAX_DISTANCE`` 17, while rounds collect in the pool.
-That is longer than the pool lasts at one round per 96 cycles, so a stream
-started at once after reset at full size can lose its first rounds to
-overrun, with flagged records.
+window once its internal memories are initialized, while rounds collect
+in the pool. At ``MAX_DISTANCE`` 17 this takes 1,230 cycles, less than 13
+rounds of 96 cycles, so a stream started at once after reset loses no
+round.
 
 10 Ordering of Simultaneous Requests
 ------------------------------------

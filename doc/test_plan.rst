@@ -79,6 +79,35 @@ regression and is reported. In every top-level test the harness checks the
 APB wait state and the port levels after a reset edge given in the
 interface specification.
 
+``make test`` and ``make coverage`` run their benches, builds and tests side
+by side in ``JOBS`` slots (4 by default), and every build compiles with two
+jobs of its own. The engine testbench is built once, and its tests run in
+six parts (``+part=``: random, directed, noise, schedule, classes and
+events), each a process of its own in one of the slots. Every unit bench,
+engine part and top-level build prints its wall time in seconds on its
+result line, and every top-level test prints its own. ``make mutants``
+builds and runs ``MUTANT_JOBS`` copies at once (4 by default). Three copies
+were used until the table grew to 75 enabled rows, when the mutants
+outlasted the other targets of ``.ci/run`` by about an hour. ``.ci/run``
+runs the regression, coverage and mutants at the lowest priority beside
+the two jobs of ``make formal``. ``JOBS`` and ``MUTANT_JOBS`` can be set on
+the make command line or in the environment.
+
+The testbench builds and the model library compile through ccache when it
+is on the path (``dv/ccache.mk``), and otherwise with the plain compiler.
+The cache is kept in ``/tmp/cq-ccache`` unless ``CCACHE_DIR`` is set, so it
+needs no home folder, and the regression, coverage, the mutant copies and
+later runs on the same machine share it. Verilator reads the RTL by paths
+relative to the repository and writes one C++ file per module part
+(``--output-groups 0``), so a mutant copy compiles only the files whose
+generated code or headers its fault changes and takes every other object
+from the cache. ``dv/mutants/mutants.py`` starts the eqy proofs and the
+rows expected to survive first, because they run their whole test or
+proof, and prints the results in table order. When a row ends, its copy
+and builds are removed and only its logs are kept in
+``build/mutants/<id>``, because a copy with its builds takes up to about
+0.9 GB and the whole table would need tens of GB of disk.
+
 2 Tests
 -------
 
@@ -656,7 +685,7 @@ of ``dv/sram``. The netlist is
 ``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5`` first when it is missing.
 Another netlist can be named with ``GATE_NETLIST``. The target prints one
 PASS or FAIL line per check and fails when either check fails or cannot
-run. It is not part of the per-landing CI.
+run. ``.ci/run`` does not run it.
 
 The two checks are listed below.
 
@@ -857,8 +886,8 @@ because the upper bound at d = 13 lies below the lower bound at d = 9.
      - 8.1e-10 to 1.79e-7
      - ``accuracy-long``
 
-The RTL runs of this revision, measured by ``make accuracy``, are listed
-below.
+The RTL runs measured by ``make accuracy`` on the revision before the pass
+tags of the root table are listed below. They were not run again since.
 
 .. list-table:: RTL accuracy runs at 0.3% noise
    :header-rows: 1
@@ -1107,7 +1136,7 @@ slots, as in ``make test``. The runs are listed below.
      - every root table test
    * - ``build/cov_engine``
      - ``dv/unit/engine``
-     - every engine test, in the three parts of ``make test``
+     - every engine test, in the six parts of ``make test``
    * - ``build/cov_d5``
      - ``dv/tb`` at MAX_DISTANCE 5
      - every test of the MAX_DISTANCE 5 build
