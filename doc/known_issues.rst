@@ -123,10 +123,6 @@ The issues are summarized in the table below.
      - RTL not in the default Verible format
      - rule not met
      - none
-   * - 25
-     - A coverage miss passes in ``.ci/run``
-     - CI rule not met
-     - none
 
 1 Commit latency
 ----------------
@@ -561,13 +557,3 @@ default settings reformats 34 of the 79 RTL files (``--verify``, run on each
 file by hand), mostly in that alignment. The repository holds no Verible
 settings that reproduce the hand format, and ``make lint`` does not check
 the format.
-
-25 Coverage misses in .ci/run
------------------------------
-
-``.ci/run`` reports ``make coverage`` as passed when it fails but still
-prints a coverage figure. That is the case for a missed cover point, a total
-below 90 % and a failed test in a coverage build. A coverage target that
-could not run still fails. The run of this revision hit every cover point
-with 96.4 %, so the rule changed nothing there, but a later miss would pass
-``.ci/run`` and has to be found in its log.
