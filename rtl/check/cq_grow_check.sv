@@ -30,6 +30,7 @@ module cq_grow_check
     input logic       [GROW_LANES-1:0][2:0] active_delta,
     input logic       [GROW_LANES-1:0]      request_pop_valid,
     input logic       [GROW_LANES-1:0][3:0] request_count,
+    input logic       [GROW_LANES-1:0][3:0] finds_in_flight,
 
     // support table lookups
     input logic                               lookup_valid,
@@ -204,6 +205,11 @@ module cq_grow_check
     response_expected :
     assert property (rsp_valid[lane] |-> request_pop_valid[lane])
     else $error("lane %0d root table response without a request", lane);
+
+    // The lane takes its open links as request_count less finds_in_flight
+    finds_within_requests :
+    assert property (int'(finds_in_flight[lane]) <= int'(request_count[lane]))
+    else $error("lane %0d has more finds in flight than requests", lane);
 
     // Defects are asked before the first fence, finds only by a pass, and
     // unions never once growth has ended
@@ -708,6 +714,12 @@ bind cq_grow cq_grow_check #(
       u_datapath.g_lane[2].u_lane.request_count,
       u_datapath.g_lane[1].u_lane.request_count,
       u_datapath.g_lane[0].u_lane.request_count
+    }),
+    .finds_in_flight({
+      u_datapath.g_lane[3].u_lane.finds_in_flight,
+      u_datapath.g_lane[2].u_lane.finds_in_flight,
+      u_datapath.g_lane[1].u_lane.finds_in_flight,
+      u_datapath.g_lane[0].u_lane.finds_in_flight
     }),
     .lookup_valid(edge_if.req_valid),
     .lookup_ready(edge_if.req_ready),

@@ -128,11 +128,11 @@ module cq_grow_lane
   request_t                            request_pop_data;
   ring_count_t                         ring_count;
   ring_count_t                         finds_in_flight;
+  logic        [RequestCountWidth-1:0] request_count;
 
-  // Response FIFO state is checked by the checker only
+  // Only the checker reads pop_valid of the request FIFO
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                request_pop_valid;
-  logic        [RequestCountWidth-1:0] request_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_free = !req_valid_q || uf_ready;
@@ -233,18 +233,12 @@ module cq_grow_lane
   assign link_done = rsp_link;
 
   // Defects, unions and boundaries still to be answered. The step tail ends
-  // in the cycle that answers the last of them.
+  // in the cycle that answers the last of them. Every request enters the
+  // request FIFO and every find is also counted in finds_in_flight, so the
+  // open links are the difference and need no counter of their own.
   assign rsp_other = uf_rsp_valid && (request_pop_data.op != UF_FIND);
+  assign links_open = ring_count_t'(request_count - RequestCountWidth'(finds_in_flight));
   assign links_answered = (links_open == ring_count_t'(rsp_other));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      links_open <= '0;
-    end else begin
-      links_open <= links_open + ring_count_t'(req_free && req_load && (req_next.op != UF_FIND))
-          - ring_count_t'(rsp_other);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
