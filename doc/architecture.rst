@@ -829,17 +829,17 @@ cluster or has pushed back no vertex.
 6.1 Growth schedule profile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures in this section describe the schedule before its rework. They
-were measured by ``make profile`` (``dv/unit/engine``) on this revision,
-except for the comparisons with earlier root tables, on normal windows at
-d = 17 and w = 17 (34 layers, 17 commit layers) with phenomenological
-noise, and every decode was checked against the model. A probe bound into
-the testbench records the states of ``cq_grow``, ``cq_uf`` and ``cq_peel``
-in every cycle. The three conditions are 0.1 % with every weight class 0
-(2,000 windows), 0.3 % with class 0 (500 windows) and 0.3 % with random
-weight classes (500 windows, of which the first 50 are those of ``make
-sustain``). Cycles are counted from the first defect offered, defects are
-offered in every cycle and corrections are always taken.
+The figures in this section describe the schedule before its rework. They were
+measured by ``make profile`` (``dv/unit/engine``) on the revision before the
+rework, except for the comparisons with earlier root tables, on normal windows
+at d = 17 and w = 17 (34 layers, 17 commit layers) with phenomenological
+noise, and every decode was checked against the model. A probe bound into the
+testbench records the states of ``cq_grow``, ``cq_uf`` and ``cq_peel`` in
+every cycle. The three conditions are 0.1 % with every weight class 0 (2,000
+windows), 0.3 % with class 0 (500 windows) and 0.3 % with random weight
+classes (500 windows, of which the first 50 are those of ``make sustain``).
+Cycles are counted from the first defect offered, defects are offered in every
+cycle and corrections are always taken.
 
 The cycles per decode are listed below as the mean and the 99.9th
 percentile (p99.9) over the windows of each condition. The union and check
@@ -1537,26 +1537,27 @@ The p99.9 column gives the fall of the 99.9th percentile of the decode
 cycles. The pass is the largest part of every decode, 36 % at 0.1 % and 60 %
 with random classes, and the cycles after the last pop (about 49 per step
 at every noise level) are its pipeline drain. Apart from the collapsed
-pass, no planned change shortens the popping part of a pass.
+pass, no planned change shortens the popping part of a pass. ``make
+profile`` now prints only the estimates for two commits per cycle and for
+finds ready at the head (section 6.2.6).
 
-6.2 Planned growth and release schedule
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+6.2 Built growth and release schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives the planned schedule of the engine. All of it is
-built: the overlapped step and the pass tags of the root table (section
-6.2.1), the collapsed steps (section 6.2.2), the release during peeling
-(section 6.2.4) and the shorter dispatch (section 6.2.5). The rest of this
-document describes the built design, and the figures of section 6.1 were
+This section gives the growth and release schedule of the engine, which is
+built in full: the overlapped step and the pass tags of the root table
+(section 6.2.1), the collapsed steps (section 6.2.2), the release during
+peeling (section 6.2.4) and the shorter dispatch (section 6.2.5). The rest of
+this document describes the built design, and the figures of section 6.1 were
 measured before these changes. The figures that this section takes from
 section 6.1 and from ``make latency``, and the estimates drawn from them, date
 from before the root table offered walkers from the cycle after acceptance and
-were not derived again. In the planned schedule a growth step is one
-pass whose unions commit behind its fills. The next pass starts at a step
-fence about 20 cycles after the last token of the pass before, a pass may
-apply several steps at once, and peeling releases commit layers against the
-exact lowest layer of every tree in flight. Every record stays bit-exact with
-the model, because the engine still executes the steps of Decoding Algorithm
-section 3.2 on sets.
+were not derived again. In this schedule a growth step is one pass whose
+unions commit behind its fills. The next pass starts at a step fence about 20
+cycles after the last token of the pass before, a pass may apply several steps
+at once, and peeling releases commit layers against the exact lowest layer of
+every tree in flight. Every record stays bit-exact with the model, because the
+engine still executes the steps of Decoding Algorithm section 3.2 on sets.
 
 6.2.1 Overlapped step
 ^^^^^^^^^^^^^^^^^^^^^
@@ -2433,6 +2434,29 @@ no active cluster and grows nothing. By the same profile 11.7, 14.4 and
 11.1 commit layers of a decode are released only when the last tree ends,
 so the release during peeling moves few records ahead of the end of
 peeling.
+
+The estimated savings of section 6.1 for the collapsed pass, the union and
+check behind the pass and the release with the last tree are no longer
+printed by ``make profile``, because the built schedule has all three. The
+two rows that remain estimate root table changes that are not built
+(section 6.2.3). Both count only cycles of the fence and drain states,
+because commits and head walks during a pass are hidden behind its pops.
+Each row is an upper bound, and the two overlap, so they do not add up.
+They are listed below with what they assume.
+
+.. list-table:: Estimated savings printed by make profile
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Row
+     - Assumes
+     - Cycles taken off a decode
+   * - two commits per cycle, fence and drain commits halved
+     - the root table commits two requests per cycle
+     - half of the fence and drain cycles with a commit
+   * - finds ready at the head, no fence and drain head walks
+     - the request at the head of the table has always reached its root
+     - every fence and drain cycle in which the head walks
 
 6.2.7 Amendments to the algorithm
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -1175,7 +1175,6 @@ struct StepCycles {
 
   uint64_t pass() const { return issue + drain; }
   uint64_t unions() const { return union_commit + union_wait + union_blocked + union_empty; }
-  uint64_t total() const { return pass() + unions() + scan + check; }
   uint64_t commits() const { return union_commit + check_commit; }
   uint64_t waits() const { return union_wait + check_wait; }
   uint64_t held() const { return union_blocked + check_blocked; }
@@ -1424,7 +1423,8 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
   }
 }
 
-// Figures of one decode, with the cycles each schedule change could save
+// Figures of one decode, with the cycles two root table changes that are not
+// built could save
 struct DecodeFigures {
   uint64_t total        = 0;
   uint64_t grow         = 0;
@@ -1442,12 +1442,8 @@ struct DecodeFigures {
   uint64_t early_layers = 0;
   uint64_t peel_run     = 0;
   StepCycles sum;
-  uint64_t save_collapse_ideal = 0;
-  uint64_t save_collapse       = 0;
-  uint64_t save_overlap        = 0;
-  uint64_t save_two_commits    = 0;
-  uint64_t save_short_finds    = 0;
-  uint64_t save_release        = 0;
+  uint64_t save_two_commits = 0;
+  uint64_t save_short_finds = 0;
 };
 
 DecodeFigures summarize(const DecodeCycles& decode, const Observed& seen) {
@@ -1481,25 +1477,21 @@ DecodeFigures summarize(const DecodeCycles& decode, const Observed& seen) {
     figures.sum.check_empty += step.check_empty;
     figures.pass += step.pass();
 
-    // A step in which no edge fills repeats the one before it. With k known
-    // ahead every such step goes, and when a pass must find k the first of
-    // each run stays.
+    // steps without a fill
     bool empty = step.fills == 0;
     if (empty) {
       figures.empty_steps++;
       figures.empty_pass += step.pass();
-      figures.save_collapse_ideal += step.total();
-      if (in_run) figures.save_collapse += step.total();
-      else figures.empty_runs++;
+      if (!in_run) figures.empty_runs++;
     }
     in_run = empty;
 
-    // union and check hidden behind the pass, never more than the pass
-    figures.save_overlap += std::min(step.unions() + step.scan + step.check, step.pass());
+    // Only the commit and head-walking cycles of the fence and drain states
+    // are counted, because the commits and head walks of a pass are hidden
+    // behind its pops.
     figures.save_two_commits += step.commits() / 2;
     figures.save_short_finds += step.waits();
   }
-  figures.save_release = figures.tail;
   return figures;
 }
 
@@ -1542,7 +1534,7 @@ void saving_row(const char* name, const std::vector<DecodeFigures>& rows, Field 
   std::vector<uint64_t> total = column(rows, [](const DecodeFigures& row) { return row.total; });
   std::vector<uint64_t> after;
   for (const DecodeFigures& row : rows) after.push_back(row.total - std::min(row.total, field(row)));
-  std::printf("  %-34s  %8.1f  %8.1f  %6llu  %6llu\n", name, mean_of(total) - mean_of(after), mean_of(after),
+  std::printf("  %-56s  %8.1f  %10.1f  %6llu  %11llu\n", name, mean_of(total) - mean_of(after), mean_of(after),
               static_cast<unsigned long long>(rank_of(total, 0.999) - rank_of(after, 0.999)),
               static_cast<unsigned long long>(rank_of(after, 0.999)));
 }
@@ -1724,13 +1716,12 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
                   static_cast<unsigned long long>(profile_other_walks));
     }
 
-    std::printf("  estimated saving                        mean  mean after  p99.9  p99.9 after\n");
-    saving_row("k-step collapse, k known ahead", rows, [](const DecodeFigures& row) { return row.save_collapse_ideal; });
-    saving_row("k-step collapse, k found by a pass", rows, [](const DecodeFigures& row) { return row.save_collapse; });
-    saving_row("union and check behind the pass", rows, [](const DecodeFigures& row) { return row.save_overlap; });
-    saving_row("two commits per cycle", rows, [](const DecodeFigures& row) { return row.save_two_commits; });
-    saving_row("finds ready at the head", rows, [](const DecodeFigures& row) { return row.save_short_finds; });
-    saving_row("release with the last tree", rows, [](const DecodeFigures& row) { return row.save_release; });
+    std::printf("  %-56s  %8s  %10s  %6s  %11s\n", "estimated saving, not built", "mean", "mean after", "p99.9",
+                "p99.9 after");
+    saving_row("two commits per cycle, fence and drain commits halved", rows,
+               [](const DecodeFigures& row) { return row.save_two_commits; });
+    saving_row("finds ready at the head, no fence and drain head walks", rows,
+               [](const DecodeFigures& row) { return row.save_short_finds; });
   }
 
   bool pass = tally.decodes > 0 && tally.failures == 0;
