@@ -2338,7 +2338,10 @@ built RTL shows. In the present design the first release comes at most about
 percentile against 749 before it. Peeling takes 120 and 215 cycles at the
 median and the 99.9th percentile and the record output after it 135 and 181,
 against 120, 215, 140 and 181 before, so the release took only 5 cycles off
-the median and nothing off the tail of the record output.
+the median and nothing off the tail of the record output. With the whole
+schedule built, ``make latency`` gives a mean of 459.5 cycles and 666 at the
+99.9th percentile, against the best-case estimates of 450 and 641 in the
+table above.
 
 With the whole schedule built, the measured decode cycles are those of the
 table below. The first two rows come from the noise tests of the engine

@@ -27,7 +27,7 @@ The issues are summarized in the table below.
      - Kind
      - Effect on records
    * - 1
-     - Commit latency above 600 cycles, not measured on this revision
+     - Commit latency of 666 cycles against 600
      - missed target
      - late records
    * - 2
@@ -127,32 +127,25 @@ The issues are summarized in the table below.
 1 Commit latency
 ----------------
 
-The commit latency at d = 17 and 0.1 % is 737 cycles at the 99.9th
-percentile against 600 (``make latency``), down from 1,570 before the
-four-lane engine and from 749 before records were released during
-peeling (architecture section 6.2.4). Growth takes 420 cycles at the
-99.9th percentile against about 300 in the plan. The release change
-took the record output after the last peel only from 140 to 135
-cycles at the median, and its 99.9th percentile stays at 181 cycles,
-so most records still leave after peeling has finished. Why the count
-of final layers rises so late was not traced, and ``make profile``
-counts 11.7 of the commit layers of a decode at 0.1 % released only
-when the last tree ends. These figures were measured before the
-overlapped step of architecture section 6.2.1 and the shorter dispatch
-of section 6.2.5. The dispatch takes 12 cycles off the median dispatch
-time (33 to 21) and about 10 cycles off the mean commit latency in a
-shortened run of the latency probe. The overlapped step takes the mean
-growth of a decode at 0.1 % from 180 to 154.0 cycles in the engine
-testbench. ``make latency`` was started on this revision, but its two
-halves run at about 1,400 cycles a second each and need about 100
-minutes, and the run was stopped after 2,937 of the 5,100 windows of
-each half, before it printed a figure. Whether the target is met with
-the built schedule is therefore not known. The 17 records of a d = 17
-window take 170 beats, and a record can leave only after growth ends.
-With the parts measured before, 600 cycles less the 99.9th percentiles
-of dispatch and growth (41 and 420) leave 139 cycles for peeling and
-output, fewer than the 170 beats, although percentiles of parts do not
-add exactly.
+The commit latency at d = 17 and 0.1 % is 666 cycles at the 99.9th
+percentile against 600 (``make latency``, 10,196 windows, 35 of them over
+600), down from 737 before the overlapped step of architecture section
+6.2.1 and the shorter dispatch of section 6.2.5, from 749 before records
+were released during peeling (section 6.2.4) and from 1,570 before the
+four-lane engine. The 99.9th percentiles of the parts are 29 cycles until
+dispatch, 345 of growth, 214 of peeling and 181 of record output, against
+41, 420, 215 and 181 before the overlapped step. Growth is still above the
+about 300 cycles of the plan. The release change took the record output
+after the last peel only from 140 to 135 cycles at the median (136 on this
+revision), and its 99.9th percentile stays at 181 cycles, so most records
+still leave after peeling has finished. Why the count of final layers
+rises so late was not traced, and ``make profile`` counts 11.7 of the
+commit layers of a decode at 0.1 % released only when the last tree ends.
+The 17 records of a d = 17 window take 170 beats, and a record can leave
+only after growth ends. 600 cycles less the 99.9th percentiles of
+dispatch and growth (29 and 345) leave 226 cycles for peeling and output,
+so the target needs peeling and output to overlap more than they do,
+although percentiles of parts do not add exactly.
 Growth of the next window overlapping peeling of the last was not
 built. The engine profile of architecture section 6.1, measured before
 the overlapped step, put the fixed cost in each step's pass drain
@@ -463,8 +456,8 @@ Five RAM wrappers fill less than half of their macros at ``MAX_DISTANCE`` 17
 ``cq_frame`` reads the round of each record from its round table into a
 queue of four entries ahead of the record head. A record released within
 about four cycles of its commit waits for that read. No test has shown such
-a wait. The latency run of this revision includes the round table, and its
-record output part (median 140, 99.9th percentile 181 cycles) is no longer
+a wait. The latency runs include the round table, and the record output part
+(median 136, 99.9th percentile 181 cycles on this revision) is no longer
 than in the run made before the table was built (143 and 181).
 
 17 Equivalence of the cq_grow split

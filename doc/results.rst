@@ -44,13 +44,12 @@ reconfiguration targets are listed below.
      - ``make throughput``
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile
      - 600 cycles
-     - 737 cycles over 10,196 windows (mean 496, max 859), on the
-       revision before the overlapped step and the shorter dispatch.
-       Median and 99.9th percentile of the parts: until dispatch 33 and
-       41, growth 204 and 420, peeling 120 and 215, record output 135 and
-       181. A run on this revision was stopped after 2,937 windows of
-       each half to leave the machine to ``.ci/run``, before it printed a
-       figure (known issue 1)
+     - 666 cycles over 10,196 windows (mean 459.5, max 759), 35
+       windows over 600. Median and 99.9th percentile of the parts: until
+       dispatch 21 and 29, growth 179 and 345, peeling 120 and 214, record
+       output 136 and 181. The revision before the overlapped step and the
+       shorter dispatch gave 737 (mean 496, max 859), growth 204 and 420
+       (known issue 1)
      - ``make latency``
    * - Logical failure rate per round at 0.3 %, reference model
      - falls from d = 5 to 9 to 13

@@ -346,7 +346,7 @@ throughput: build-meas-d17
 	$(call measure,d17,throughput_d17)
 
 # Two halves side by side, each of about 5,100 windows, which take about
-# 100 minutes at the 1,400 cycles a second of the full-size build; the
+# 46 minutes at the 3,000 cycles a second of the full-size build; the
 # figure is taken over the samples of both
 latency: build-meas-d17
 	@mkdir -p $(MEAS_LOGS)
