@@ -61,8 +61,10 @@ reconfiguration targets are listed below.
    * - RTL against the model at d = 9, 13 and 17, 0.3 %
      - bit-exact
      - 540, 780 and 2,040 records bit-exact, none dropped, no logical
-       failure in 15, 15 and 30 readouts, on the revision before the pass
-       tags of the root table, not run since
+       failure in 15, 15 and 30 readouts. The short model run of the same
+       target shows the fall from d = 5 to 9 (1.07e-4 and 1.33e-6 per
+       round) but not from 9 to 13 (no failure in 4.0e6 rounds), which
+       needs the longer run of ``make accuracy-long``
      - ``make accuracy``
    * - 200 random reconfigurations at d = 3 and 5
      - no lost, duplicated or misordered record, stall at most one window
