@@ -475,8 +475,9 @@ and 17, alternating the graphs. The first decode after reset is left out,
 because it waits for the support table sweep.
 
 The figures that set the table are given below in cycles, for random
-weight classes. No window below ``d`` meets the limits at any distance, and
-the table shows the window ``d - 1`` for each.
+weight classes, as measured by ``make sustain`` on the built growth
+schedule. No window below ``d`` meets the limits at any distance, and the
+table shows the window ``d - 1`` for each.
 
 .. list-table:: Decode cycles with random weight classes
    :header-rows: 1
@@ -490,81 +491,74 @@ the table shows the window ``d - 1`` for each.
      - 96*(d - 1)
      - Class 0 down to
    * - 3
-     - 60
-     - 383
+     - 55.0
+     - 380
      - 288
-     - 40
-     - 466
+     - 35.9
+     - 442
      - 192
      - 3
    * - 5
-     - 152
-     - 590
+     - 145.1
+     - 605
      - 480
-     - 132
-     - 505
+     - 125.9
+     - 514
      - 384
      - 3
    * - 7
-     - 278
-     - 1,029
+     - 268.6
+     - 870
      - 672
-     - 251
-     - 848
+     - 245.1
+     - 737
      - 576
      - 3
    * - 9
-     - 426
-     - 1,027
+     - 385.2
+     - 865
      - 864
-     - 405
-     - 1,069
+     - 374.4
+     - 880
      - 768
      - 5
    * - 11
-     - 578
-     - 1,085
+     - 496.6
+     - 927
      - 1,056
-     - 561
-     - 1,150
+     - 481.9
+     - 958
      - 960
-     - 6
+     - 4
    * - 13
-     - 906
-     - 1,725
+     - 774.0
+     - 1,520
      - 1,248
-     - 827
-     - 1,642
+     - 705.0
+     - 1,440
      - 1,152
      - 6
    * - 15
-     - 1,173
-     - 2,097
+     - 1,016.4
+     - 1,783
      - 1,440
-     - 1,177
-     - 2,147
+     - 1,020.2
+     - 1,928
      - 1,344
      - 5
    * - 17
-     - 1,833
-     - 2,869
+     - 1,604.4
+     - 2,501
      - 1,632
-     - 1,751
-     - 2,979
+     - 1,533.8
+     - 2,706
      - 1,536
-     - 12
+     - 6
 
 With every weight class 0 the limits hold down to the window in the last
 column, so the range is set by the random classes. Note that with random
-classes the window ``w = d`` also misses the limits at every distance. The
-whole table must be derived again whenever the engine changes.
-
-The table was measured before the overlapped step and the shorter
-dispatch of the engine and has not been derived again since. On the
-present engine only the ``d = 17`` group was measured, with a mean decode
-of 1,604.4 cycles and a longest decode of 2,501 cycles for ``w = d``
-(``make sustain``), so the mean no longer exceeds ``w`` rounds (1,632
-cycles).
+classes the window ``w = d`` also misses the limits at every distance but
+11. The whole table must be derived again whenever the engine changes.
 
 6 Register Map
 --------------

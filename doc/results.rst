@@ -180,11 +180,11 @@ are listed below.
      - ``make test`` (``dv/unit/engine``)
    * - Same with random weight classes, w = d
      - within ``96*d`` cycles on average
-     - d = 17: mean 1,604.4 against 1,632, worst 2,501 over 50 windows.
-       The groups of d = 3 to 15 were stopped to free the machine and
-       were not measured on this revision. Before the overlapped step and
-       the shorter dispatch: d = 11: 578, d = 13: 906, d = 15: 1,173,
-       d = 17: 1,833
+     - mean and longest decode: d = 11: 496.6 and 927 over 100 windows,
+       d = 13: 774.0 and 1,520 over 100, d = 15: 1,016.4 and 1,783 over
+       50, d = 17: 1,604.4 and 2,501 over 50 against 1,632. Before the
+       overlapped step and the shorter dispatch the means were 578, 906,
+       1,173 and 1,833. Every distance in interface section 5.6
      - ``make sustain``
    * - Growth schedule at d = 17, w = 17, random weight classes, 0.3 %
      - none
