@@ -79,16 +79,17 @@ module cq_graph_query
 
   always_comb begin
     for (int edge_index = 0; edge_index < SpatialEdges; edge_index++) begin
-      coord_t             qubit_r;
-      coord_t             qubit_c;
-      coord_t             other_i;
-      coord_t             other_j;
-      coord_t             other_k;
-      coord_t             k_step;
-      addr_t              addr_step;
-      logic               present;
-      logic               exists;
-      logic   [QUBIT_W:0] qubit;
+      // Plain types, because slang 11.0 makes a select of a signed typedef variable signed
+      logic signed [CoordW-1:0] qubit_r;
+      logic signed [CoordW-1:0] other_i;
+      coord_t                   qubit_c;
+      coord_t                   other_j;
+      coord_t                   other_k;
+      coord_t                   k_step;
+      addr_t                    addr_step;
+      logic                     present;
+      logic                     exists;
+      logic        [ QUBIT_W:0] qubit;
 
       // NW and NE sit in the row above, NE and SE in the column to the right
       qubit_r = (edge_index < 2) ? row - coord_t'(1) : row;
