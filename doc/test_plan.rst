@@ -651,14 +651,14 @@ The Formal Proofs document gives their assumptions, depths and runtimes.
 
 ``make gate`` runs two checks on the synthesized netlist of the reduced
 build (``MAX_DISTANCE`` 5), with the SRAM macros simulated by the models
-of ``dv/sram``. The netlist is
+of ``dv/sram``, and one on the RTL as Yosys reads it. The netlist is
 ``build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v``, and the target runs
 ``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5`` first when it is missing.
 Another netlist can be named with ``GATE_NETLIST``. The target prints one
-PASS or FAIL line per check and fails when either check fails or cannot
-run. It is not part of the per-landing CI.
+PASS or FAIL line per check and fails when any check fails or cannot run.
+It is not part of the per-landing CI.
 
-The two checks are listed below.
+The three checks are listed below.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -666,6 +666,15 @@ The two checks are listed below.
 
    * - Check
      - Covers
+   * - ``gate_elab``
+     - The top-level tests ``gate_d3``, ``noisy_d3``, ``boundary_d3``,
+       ``stall_smallest_window_d3``, ``noisy_d5``, ``dead_stabilizer_d5``
+       and ``malformed_d5`` (``GATE_ELAB_TESTS``) on a Verilator build of
+       the design as the slang front end elaborates it, with processes
+       lowered, the hierarchy flattened and unused logic removed
+       (``dv/gate/rtl_netlist.tcl``), and with the macro models. A front-end
+       fault shows here without a synthesis run. Every test must pass
+       (``make -C dv gate-elab``).
    * - ``gate_reset``
      - ``dv/gate/cq_gate_reset_tb.sv`` under Icarus with the IHP cell
        models (``-gno-specify``). Every flop and every macro word starts

@@ -423,22 +423,26 @@ reconfig: build-meas-d5 build-meas-d17
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# Both checks run on the synthesized reduced-build netlist, given as an
-# absolute path in GATE_NETLIST, with the macro models of dv/sram. The top
-# Makefile runs the synthesis first when the netlist is missing.
+# The reset and d3 checks run on the synthesized reduced-build netlist, given
+# as an absolute path in GATE_NETLIST, with the macro models of dv/sram. The
+# top Makefile runs the synthesis first when the netlist is missing. The
+# elab check runs on the RTL as Yosys reads it and needs no netlist.
 GATE_NETLIST ?= $(ROOT)/build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v
 BUILD_GATE   := $(ROOT)/build/gate
 CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_CELLS   := $(BUILD_GATE)/cq_top_cells.v
+GATE_RTL     := $(BUILD_GATE)/cq_top_rtl_d5.v
 GATE_RESET_CYCLES ?= 3000
+GATE_ELAB_TESTS   ?= gate_d3 noisy_d3 boundary_d3 stall_smallest_window_d3 \
+                     noisy_d5 dead_stabilizer_d5 malformed_d5
 
-.PHONY: gate gate-reset gate-d3 gate-reset-rtl build-gate
+.PHONY: gate gate-elab gate-reset gate-d3 gate-reset-rtl build-gate build-gate-elab
 
 # One PASS or FAIL line per check; a check that cannot run fails
 gate:
 	@mkdir -p $(BUILD_GATE)
 	@status=0; \
-	for check in reset d3; do \
+	for check in elab reset d3; do \
 	  log=$(BUILD_GATE)/gate_$$check.log; \
 	  if $(MAKE) --no-print-directory gate-$$check > $$log 2>&1 && grep -q '^PASS gate_' $$log; then \
 	    grep -E '^(PASS|compile|run|cycles) ' $$log; \
@@ -463,13 +467,15 @@ gate-reset: $(GATE_NETLIST)
 	echo "run gate_reset: $$(( $$(date +%s) - start )) s"; \
 	grep -q '^PASS gate_reset' $(BUILD_GATE)/reset_run.log
 
-# The same bench on the elaborated RTL, to show that it runs without a netlist
-gate-reset-rtl:
-	@mkdir -p $(BUILD_GATE)
-	cd $(ROOT) && GATE_FILE_LIST=rtl/cq_d5.f GATE_OUTPUT=$(BUILD_GATE)/cq_top_rtl_d5.v \
+$(GATE_RTL): $(RTL_FILES) $(ROOT)/dv/gate/rtl_netlist.tcl
+	mkdir -p $(BUILD_GATE)
+	cd $(ROOT) && GATE_FILE_LIST=rtl/cq_d5.f GATE_OUTPUT=$(GATE_RTL) \
 	  yosys -q -l $(BUILD_GATE)/rtl_netlist.log -c dv/gate/rtl_netlist.tcl
+
+# The same bench on the elaborated RTL, to show that it runs without a netlist
+gate-reset-rtl: $(GATE_RTL)
 	cd $(ROOT) && iverilog -g2012 -o $(BUILD_GATE)/reset_rtl.vvp -s cq_gate_reset_tb \
-	  -c $(ROOT)/dv/sram/sram_models.f $(BUILD_GATE)/cq_top_rtl_d5.v $(ROOT)/dv/gate/cq_gate_reset_tb.sv
+	  -c $(ROOT)/dv/sram/sram_models.f $(GATE_RTL) $(ROOT)/dv/gate/cq_gate_reset_tb.sv
 	vvp -n $(BUILD_GATE)/reset_rtl.vvp +cycles=$(GATE_RESET_CYCLES) | tee $(BUILD_GATE)/reset_rtl_run.log
 	@grep -q '^PASS gate_reset' $(BUILD_GATE)/reset_rtl_run.log
 
@@ -492,16 +498,43 @@ $(GATE_CELLS): $(GATE_NETLIST) $(ROOT)/dv/gate/gate_flatten.tcl
 	GATE_NETLIST=$(GATE_NETLIST) GATE_OUTPUT=$(GATE_CELLS) \
 	  yosys -q -l $(BUILD_GATE)/flatten.log -c $(ROOT)/dv/gate/gate_flatten.tcl
 
-$(BUILD_GATE)/tb/Vcq_top__ALL.a: $(GATE_CELLS) $(MACRO_FILES)
-	mkdir -p $(BUILD_GATE)/tb
+# gate_build(folder, netlist)
+define gate_build
+$(1)/Vcq_top__ALL.a: $(2) $(MACRO_FILES)
+	mkdir -p $(1)
 	cd $(ROOT) && $(VERILATOR) --cc --top-module cq_top --x-initial unique --x-assign unique \
-	  -O3 -j 2 -Wno-fatal -Wno-lint -Wno-style -f dv/sram/sram_models.f $(GATE_CELLS) --Mdir $(BUILD_GATE)/tb
-	$(MAKE) -C $(BUILD_GATE)/tb -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
+	  -O3 -j 2 -Wno-fatal -Wno-lint -Wno-style -f dv/sram/sram_models.f $(2) --Mdir $(1)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) Vcq_top__ALL.a $(RUNTIME)
 
-$(BUILD_GATE)/tb/Vcq_top: $(BUILD_GATE)/tb/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
-	$(MAKE) -C $(BUILD_GATE)/tb -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
+$(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	$(MAKE) -C $(1) -f Vcq_top.mk -j 2 $(OPT_FLAGS) VPATH=$(TB_DIR) \
 	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=5" $(TB_OBJECTS)
-	cd $(BUILD_GATE)/tb && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top
+endef
+
+$(eval $(call gate_build,$(BUILD_GATE)/tb,$(GATE_CELLS)))
+$(eval $(call gate_build,$(BUILD_GATE)/elab,$(GATE_RTL)))
+
+# Short top-level tests on the RTL as Yosys reads it (dv/gate/rtl_netlist.tcl),
+# built like the netlist. A fault of the front end shows here in minutes,
+# without the synthesis and the hour-long compile of the mapped netlist.
+gate-elab: build-gate-elab
+	@status=0; \
+	for test in $(GATE_ELAB_TESTS); do \
+	  start=$$(date +%s); \
+	  $(BUILD_GATE)/elab/Vcq_top +test=$$test $(RUN_FLAGS) > $(BUILD_GATE)/elab/$$test.log 2>&1; \
+	  grep -qE '^PASS ' $(BUILD_GATE)/elab/$$test.log || status=1; \
+	  grep -E '^(PASS|FAIL) ' $(BUILD_GATE)/elab/$$test.log | sed 's/^/gate_elab: /'; \
+	  grep -qE '^(PASS|FAIL) ' $(BUILD_GATE)/elab/$$test.log || \
+	    echo "gate_elab: FAIL $$test (no result line, $$(( $$(date +%s) - start )) s)"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS gate_elab"; else echo "FAIL gate_elab"; fi; \
+	exit $$status
+
+build-gate-elab:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(BUILD_GATE)/elab/Vcq_top || exit 1; \
+	echo "compile gate_elab: $$(( $$(date +%s) - start )) s"
 
 clean: clean-gate
 

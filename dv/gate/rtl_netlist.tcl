@@ -1,5 +1,5 @@
 # =============================================================================
-# rtl_netlist.tcl  Elaborated RTL as plain Verilog for Icarus
+# rtl_netlist.tcl  Elaborated RTL as plain Verilog for Icarus and Verilator
 # =============================================================================
 
 set file_list $::env(GATE_FILE_LIST)
