@@ -326,28 +326,32 @@ through a unit from port to port.
 8 Gate-level records
 --------------------
 
-``make gate`` was run once, on a revision before the overlapped step
-and the shorter dispatch, and failed. Its reduced-build synthesis took
-78 minutes. ``gate_d3`` on the netlist (Verilator, with the Liberty
-functions of the cells and the SRAM macro models, 62 minutes to
-compile) stopped at the first record of graph X: the model sets the
-correction bit of qubit (1,1), and the netlist set that of qubit
-(1,0), the bit below it. The same test passes on the RTL. Whether
-the fault lies in the design, in synthesis, in the flattening of the
-netlist with the Liberty functions or in the macro models was not
-traced, so a record of the synthesized block can differ from the
-model. Seven short d = 3 and d = 5 tests with syndrome traffic fail on
-the netlist in the same way, a correction moved to another edge of the
-same defect or lost, in records of both graphs, while the register
-test passes. The same seven pass on the current RTL built on the SRAM
-macro models at ``MAX_DISTANCE`` 5 (``make -C dv build-d5_macro``), so
-the RAM wrappers and the macro models are not the cause at the RTL
-level. The reset check from X in Icarus did not run, because its
-compile step read the SRAM model list from the wrong folder. That is
-mended in ``dv/Makefile`` and was not run again. Earlier, the reset
-check on the RTL as Yosys elaborates it (``make -C dv gate-reset-rtl``)
-found ``m_axis_tlast`` unknown after a reset from unknown state, and
-the egress now drives TLAST from a register that reset clears.
+The netlist of the reduced build decoded differently from the RTL. On the
+netlist of a revision before the overlapped step, ``gate_d3`` stopped at the
+first record of graph X (the model sets the correction bit of qubit (1,1),
+the netlist that of qubit (1,0)), and seven short d = 3 and d = 5 tests with
+syndrome traffic failed in the same way, each with a correction moved to
+another edge of the same defect or lost. The cause lies in the slang front
+end of synthesis, which gives a bit-select or part-select of a variable
+declared with a signed typedef a signed type, where the language makes it
+unsigned. In ``cq_graph_query`` the row parity ``other_i[0]`` was therefore
+sign-extended, which gave every spatial neighbour in an odd row a k index
+one too low, and row 4 in ``qubit_r[2:0]`` read as -4, which gave the edges
+of qubit row 4 the index of another qubit. Verilator follows the language
+rule, so no RTL simulation could show the fault. The two variables are now
+declared with plain signed types, and no select in the design has a signed
+type in the slang elaboration. The ``gate_elab`` check of ``make gate``
+runs the seven tests on the design as slang elaborates it, and it failed in
+the same way before the change and passes after it. Nothing in ``make lint``
+looks for such a select, so the fault can come back with new code until
+``gate_elab`` runs.
+
+The reset check from X in Icarus passes on the netlist of the revision just
+before the change (3,000 cycles after reset, every control output known,
+``make gate``, 60 minutes of synthesis). Earlier, the reset check on the RTL
+as Yosys elaborates it (``make -C dv gate-reset-rtl``) found
+``m_axis_tlast`` unknown after a reset from unknown state, and the egress
+now drives TLAST from a register that reset clears.
 
 9 Macro row reads
 -----------------
