@@ -52,7 +52,7 @@ The issues are summarized in the table below.
      - missed aim
      - none
    * - 7
-     - Four units not laid out
+     - Two units not laid out
      - sign-off missed
      - none
    * - 8
@@ -311,14 +311,16 @@ alone, above the aim of about 25. In the reduced build the worst path of
 --------
 
 Layout has been run for ``cq_status``, ``cq_egress``, ``cq_cfg``,
-``cq_window``, ``cq_graph`` and ``cq_frame`` of the reduced build only
-(``make pnr UNIT=<name>``). The ``cq_window`` run is of the revision
-before the shorter dispatch, which changes ten lines of that unit, and
-was not repeated. The ``cq_ingress`` run stopped in global routing with
-the router error GRT-0183 (heap underflow during 3D maze routing) while
-timing repair rerouted nets, a fault of the installed OpenROAD
-(``syn/README.rst`` section 4). ``cq_ingress``, ``cq_peel``,
-``cq_grow`` and ``cq_uf`` are not laid out, so ``make pnr`` fails.
+``cq_window``, ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` of
+the reduced build only (``make pnr UNIT=<name>``), and every one of them
+passes. ``cq_grow`` and ``cq_uf``, the two largest units, are not laid out,
+so ``make pnr`` fails. The ``cq_window`` run is of the revision before the
+shorter dispatch, which changes ten lines of that unit, and the ``cq_graph``
+run is of the revision before the change of ``cq_graph_query`` of issue 8.
+Neither was repeated. ``cq_ingress`` skips the timing repair of global
+routing, because that repair stops with the router error GRT-0183 (heap
+underflow during 3D maze routing) in the installed OpenROAD
+(``syn/README.rst`` section 4).
 Each unit is timed with the port budgets of the whole block (3.12 ns
 of input and output delay), which is pessimistic for a path that runs
 through a unit from port to port.

@@ -280,11 +280,13 @@ below.
      - every net routed, no router DRC violation, no negative setup or
        hold slack at the slow and fast corners
      - ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
-       ``cq_graph`` and ``cq_frame`` pass: WNS 0.855, 3.626, 1.540, 2.209,
-       2.512 and 2.374 ns slow, 2.872, 3.945, 3.123, 3.369, 5.425 and
-       3.418 ns fast, worst hold 0.200, 0.193, 0.198, 0.165, 0.190 and
-       0.165 ns, no DRC violation. ``cq_ingress`` stopped with a router
-       error, and the other three units are not laid out (known issue 7)
+       ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` pass:
+       WNS 0.855, 3.626, 1.540, 2.209, 2.512, 2.374, 0.471 and 1.685 ns
+       slow, 2.872, 3.945, 3.123, 3.369, 5.425, 3.418, 2.614 and 3.146 ns
+       fast, worst hold 0.200, 0.193, 0.198, 0.165, 0.190, 0.165, 0.056
+       and 0.172 ns, no DRC violation. ``cq_grow`` and ``cq_uf`` are not
+       laid out (known issue 7). Revisions and run times are given in
+       ``syn/README.rst`` section 4.2
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
