@@ -261,14 +261,13 @@ other jobs, the check from reset takes 195 s and its cover 439 s of their
 ``make formal`` on the revision before the overlapped step, on a machine
 shared with one other run, took 181, 381, 218 and 364 s.
 
-In the ``.ci/run`` of this revision the cover from reset ran out of its
-limit (603 s) beside the regression, coverage, mutants and, for 14 minutes,
-a latency measurement. It reached its cover point after 315 s and spent the
-rest writing the trace files that SymbiYosys always writes for a reached
-cover (a Verilog testbench, a constraints file and a witness), which its
-options cannot turn off. ``.ci/run`` now runs the regression, coverage and
-mutants at nice 19 instead of 10, and that setting was not yet timed. The
-cover has little room left on a busy machine. An abstract proof of the links
+In the ``.ci/run`` of this revision every task passed, the cover from
+reset in 353 s of its 600 s limit beside the regression, coverage and
+mutants, which run at nice 19. In an earlier ``.ci/run`` beside a latency
+measurement at normal priority that cover ran out of its limit (603 s)
+after reaching its cover point at 315 s, while SymbiYosys wrote the trace
+files that it always writes for a reached cover, so the cover has little
+room left on a busy machine. An abstract proof of the links
 does not check the content of responses, so a stale-root lock removed in a
 copy of the design still passes it.
 

@@ -15,13 +15,16 @@ target is listed there as well.
 -----------
 
 The tests, coverage, formal proofs and mutants come from one run of
-``.ci/run`` on the RTL of this revision. Since that run the run priorities
-of ``.ci/run``, the number of mutant copies of ``make mutants``, the eqy
-workers of ``dv/mutants/mutants.py`` and a layout setting of ``cq_ingress``
-in ``syn/config.mk`` have changed, while the RTL has not. The throughput
-and reconfiguration runs, the engine cycles, the growth profile and the
-d = 17 group of the sustained-range sweep were made on the same RTL. The layout and gate-level rows and every figure marked as earlier
-name the revision they were measured on.
+``.ci/run`` on the RTL of this revision, on a machine that also compiled
+the gate-level netlist and ran a layout. The sustained-range sweep, the
+reconfiguration runs and the gate-level checks were made on the same RTL.
+The latency, throughput and accuracy runs were made on the revision before
+``cq_grow_lane`` derived its count of open links and ``cq_graph_query``
+took plain signed types. The first change leaves every engine bench
+response as it was, and the second changes only the synthesized netlist.
+The engine cycles and the growth profile come from the revision before
+those two changes as well. The layout rows and every figure marked as
+earlier name the revision they were measured on.
 
 2 Requirement Targets
 ---------------------
@@ -100,13 +103,13 @@ the SRAM macro models.
      - Make target
    * - Unit and top-level tests
      - all pass
-     - 113 passed, 0 failed, 1 known failure (known issue 2), in 34
+     - 113 passed, 0 failed, 1 known failure (known issue 2), in 32
        minutes in the ``.ci/run`` of this revision
      - ``make test``
    * - Line and branch coverage of ``rtl/units``
      - 90 %, every cover point hit
      - 96.4 %, 65 of 65 cover points hit, one of them a bench point of
-       the root table bench (test plan section 4), in 54 minutes
+       the root table bench (test plan section 4), in 49 minutes
      - ``make coverage``
    * - Mutants killed
      - every row killed, at most two waived
@@ -125,16 +128,11 @@ the SRAM macro models.
      - ``make mutants``
    * - Formal proofs (record order, epoch switch, root table)
      - all pass
-     - 15 of 16 tasks pass in the ``.ci/run`` of this revision (28
-       minutes). The cover of the root table check from reset reached its
-       cover point at step 27 after 315 s and ran out of its 600 s limit
-       (603 s) while writing its trace files, on a machine that also ran
-       latency measurement for its first 14 minutes (known issue 5).
-       The three root table proofs pass on the root table of this
-       revision in a run of their own beside other jobs: the check from
-       reset 195 s and its cover 439 s of their 600 s limit, the forest
-       check 233 s and its cover 547 s of 1,200 s, ``uf_serial`` order,
-       links and cover
+     - 16 of 16 tasks pass in the ``.ci/run`` of this revision (14
+       minutes). The root table check from reset takes 248 s and its
+       cover 353 s of their 600 s limit, the forest check 311 s and its
+       cover 334 s of 1,200 s. The proofs of the root table are bounded
+       or rest on a condition checked in simulation (known issue 5)
      - ``make formal``
    * - Wall time of ``.ci/run``
      - 30 minutes
