@@ -8,11 +8,10 @@ Chandalar-QEC Known Issues
 
 Every missed target, unbuilt feature and known weakness of this revision is
 listed here under a fixed number, by which the other documents cite it.
-In RTL simulation the records stay bit-exact with the model, and records of
-dropped rounds are flagged. The records of the synthesized netlist do
-differ from the model (issue 8), and issues 5, 9, 10, 11, 18 and 21 are
-weaknesses that could give a wrong record or a hang in cases that no test
-has shown. A test that fails because of an issue is named in
+In RTL simulation and on the netlist of the reduced build the records stay
+bit-exact with the model, and records of dropped rounds are flagged. Issues
+5, 8, 9, 10, 11, 18 and 21 are weaknesses that could give a wrong record or
+a hang in cases that no test has shown. A test that fails because of an issue is named in
 ``dv/tests/known_failures.txt`` and is reported by ``make test`` without
 failing it.
 
@@ -56,9 +55,10 @@ The issues are summarized in the table below.
      - sign-off missed
      - none
    * - 8
-     - Netlist records differ from the model, reset check not run
-     - sign-off missed
-     - wrong corrections on the netlist, cause not traced
+     - A slang fault in the typing of selects, guarded only by
+       ``make gate``
+     - tool fault
+     - wrong corrections on the netlist if the construct returns
    * - 9
      - Every macro row read, write beside a read assumed
      - assumption
@@ -322,8 +322,8 @@ Each unit is timed with the port budgets of the whole block (3.12 ns
 of input and output delay), which is pessimistic for a path that runs
 through a unit from port to port.
 
-8 Gate-level records
---------------------
+8 Front-end select typing
+-------------------------
 
 The netlist of the reduced build decoded differently from the RTL. On the
 netlist of a revision before the overlapped step, ``gate_d3`` stopped at the
@@ -343,11 +343,9 @@ type in the slang elaboration. The ``gate_elab`` check of ``make gate``
 runs the seven tests on the design as slang elaborates it, and it failed in
 the same way before the change and passes after it. Nothing in ``make lint``
 looks for such a select, so the fault can come back with new code until
-``gate_elab`` runs.
-
-The reset check from X in Icarus passes on the netlist of the revision just
-before the change (3,000 cycles after reset, every control output known,
-``make gate``, 60 minutes of synthesis). Earlier, the reset check on the RTL
+``gate_elab`` runs, and ``.ci/run`` does not run ``make gate``. On the netlist
+of this revision the three checks of ``make gate`` pass, ``gate_d3`` with
+275 records bit-exact with the model. Earlier, the reset check on the RTL
 as Yosys elaborates it (``make -C dv gate-reset-rtl``) found
 ``m_axis_tlast`` unknown after a reset from unknown state, and the egress
 now drives TLAST from a register that reset clears.

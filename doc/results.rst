@@ -288,7 +288,14 @@ below.
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
-     - ``gate_d3`` fails at the first record on the netlist of a revision
-       before the overlapped step and passes on the RTL, and the reset
-       check did not run (known issue 8)
+     - The three checks pass on the netlist of this revision (882,470
+       cells, 14.53 mm2, 39 minutes of synthesis by ``make synth
+       CQ_DISTANCE=5 FLOW_VARIANT=d5``), run as their own targets side by
+       side. ``gate_elab``: seven tests pass, compile 251 s.
+       ``gate_reset``: every control output known for 3,000 cycles after
+       reset, compile 85 s, run 450 s. ``gate_d3``: 275 records bit-exact
+       with the model, 168 decodes checked, compile 2,146 s, run 13 s. The
+       netlist of the revision before the change of ``cq_graph_query``
+       passed ``gate_reset`` and failed ``gate_d3`` at its first record
+       (known issue 8)
      - ``make gate``
