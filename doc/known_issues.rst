@@ -384,12 +384,13 @@ size that is too large leaves unused indices.
 
 The half-hour aim of ``.ci/run`` is missed. Its targets run side by side,
 and its wall time is that of ``make mutants``, whose 75 enabled rows outlast
-the other targets by about an hour. In the run of this revision, stopped
-after 95 minutes, the tests took 34 minutes, coverage 54 and formal 28
-beside the mutants. The engine rows are the slowest, because each builds the
-engine testbench and runs it until its first failure. ``make mutants`` now
-runs four copies at once and each eqy proof with four workers, which was not
-yet timed. The test builds compile through ccache, which cuts the engine
+the other targets by about an hour. In the run of this revision the tests
+took 32 minutes, coverage 49 and formal 14 beside the mutants, which ended
+after 97 minutes, with four copies at once and each eqy proof on four
+workers, on a machine that also compiled the gate-level netlist and ran a
+layout. An earlier run of the same table on an idle machine took 67
+minutes in all. The engine rows are the slowest, because each builds the
+engine testbench and runs it until its first failure. The test builds compile through ccache, which cuts the engine
 build from 658 s cold to 47 s (``make -C dv/unit/engine build``) and the d5
 build from 449 s to 37 s (``make -C dv build-d5``).
 

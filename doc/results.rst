@@ -113,18 +113,10 @@ the SRAM macro models.
      - ``make coverage``
    * - Mutants killed
      - every row killed, at most two waived
-     - 75 enabled rows. The ``.ci/run`` of this revision was stopped after
-       95 minutes with 41 rows printed in table order: 37 killed, m16
-       proved equivalent with eqy, m24 and m48 waived (known issue 13) and
-       m41 out of its 1,200 s proof limit, its eqy proof of ``cq_uf``
-       having reached 6,620 of about 7,700 partitions with two workers.
-       The same proof alone with two workers on a lightly loaded machine
-       passed in 976 s. Proofs now run with four workers, which was not
-       yet timed in ``.ci/run``. Of the rows after them, m60, m67, m71, m77, m86 and
-       m87 were proved and m93 ended as a known survivor in that run, and
-       m76 to m93 gave 12 killed, 4 proved, 1 waived by reasoning (m92)
-       and 1 known survivor (m93, known issue 21) in runs of their own
-       (``mutants.py run --ids``)
+     - 75 enabled rows in the ``.ci/run`` of this revision: 63 killed, 8
+       proved equivalent with eqy (m16, m41, m60, m67, m71, m77, m86,
+       m87), 3 waived (m24, m48, m92, known issue 13) and m93 a known
+       survivor (known issue 21), in 97 minutes with four copies at once
      - ``make mutants``
    * - Formal proofs (record order, epoch switch, root table)
      - all pass
@@ -136,10 +128,10 @@ the SRAM macro models.
      - ``make formal``
    * - Wall time of ``.ci/run``
      - 30 minutes
-     - more than 95 minutes for the run of this revision, stopped before
-       its mutants ended, with a latency measurement beside it for its
-       first 14 minutes (known issue 12). Lint 129 s, elaboration 221 s,
-       tests 34 minutes, coverage 54 and formal 28, all side by side
+     - 97 minutes for the run of this revision, on a machine that also
+       compiled the gate-level netlist and ran a layout (known issue 12).
+       Lint 74 s, elaboration 164 s, tests 32 minutes, coverage 49,
+       formal 14 and mutants 97, side by side
      - ``bash .ci/run``
    * - Random start state at full size
      - records bit-exact from the first round after reset
