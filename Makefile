@@ -104,8 +104,10 @@ gate:
 PNR_UNITS ?= cq_status cq_egress cq_cfg cq_window cq_graph cq_frame cq_ingress \
              cq_peel cq_grow cq_uf
 UNIT      ?= $(PNR_UNITS)
+PNR_CORES ?= 3
 PNR_FLOW  := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             WORK_HOME=$(CURDIR)/$(BUILD)/pnr CQ_DISTANCE=5 FLOW_VARIANT=d5 NUM_CORES=3
+             WORK_HOME=$(CURDIR)/$(BUILD)/pnr CQ_DISTANCE=5 FLOW_VARIANT=d5 \
+             NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@failed=; \

@@ -115,5 +115,16 @@ ifeq ($(CQ_UNIT),cq_ingress)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# cq_grow and cq_uf are each about 167,000 cells at MAX_DISTANCE 5. At the
+# settings above, the first detailed routing pass of cq_uf left 175,135
+# violations, most of them Metal2 shorts, although global routing had found
+# room. These two units are therefore placed at a lower density on a larger
+# core, and global routing keeps part of every layer free.
+ifneq ($(filter $(CQ_UNIT),cq_grow cq_uf),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.40
+export FASTROUTE_TCL    = $(CQ_ROOT)/syn/fastroute.tcl
+endif
+
 # Corner slack and routing figures for layout_check.py
 export POST_FINAL_REPORT_TCL = $(CQ_ROOT)/syn/layout_report.tcl
