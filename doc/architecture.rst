@@ -184,9 +184,10 @@ The shared blocks are ``cq_sram_2p`` (two-port RAM wrapper), ``cq_fifo``
 (FIFO in flops) and the packages ``cq_pkg``, ``cq_sram_pkg``,
 ``cq_uf_pkg``, ``cq_grow_pkg`` and ``cq_peel_pkg``. Assertions sit in
 checker modules bound to the units (``rtl/check``), one per unit, plus
-``cq_fifo_check``, ``cq_uf_pool_check``, ``cq_uf_walker_check``, ``cq_grow_collapse_check``,
-``cq_grow_reach_check``, ``cq_bank_use_check``, ``cq_formal_props`` and the
-cover points of ``cq_cover_points``.
+``cq_fifo_check``, ``cq_uf_pool_check``, ``cq_uf_assign_check``,
+``cq_uf_walker_check``, ``cq_grow_collapse_check``, ``cq_grow_reach_check``,
+``cq_bank_use_check``, ``cq_formal_props`` and the cover points of
+``cq_cover_points``.
 
 3 Internal Boundaries
 ---------------------
@@ -423,8 +424,10 @@ the header into beat 0.
 
 ``cq_status_if`` carries one-cycle event pulses from ``cq_ingress``,
 ``cq_cfg`` and ``cq_egress`` and the free-running cycle count from
-``cq_status``. The pulses of ``cq_ingress`` and ``cq_cfg`` leave flops one
-cycle after their event, and ``record_sent`` comes in the cycle of the last
+``cq_status``. The pulses of ``cq_ingress`` leave flops one cycle after
+their event. Those of ``cq_cfg`` (``reject`` with its reason, and
+``activation``) are decoded in the cycle of the event, from the APB access
+and the arm handshake, and ``record_sent`` comes in the cycle of the last
 beat's transfer, with the latency of that record. ``cq_reg_if`` forwards
 APB accesses in the status address range from ``cq_cfg`` to ``cq_status``,
 which answers in the same cycle.

@@ -27,7 +27,7 @@ are used throughout.
    * - Name
      - Value
      - At 17
-   * - ``H``
+   * - ``H`` (``HALF_MAX``)
      - ``(MAX_DISTANCE-1)/2``
      - 8
    * - ``STAB_MAX``
@@ -194,7 +194,9 @@ TUSER is sampled on the first beat of a packet and ignored on the others.
 ~~~~~~~~~~~~~~~~
 
 ``s_axis_tready`` is low in reset, in the first cycle after reset and while
-the descriptor queue is full, and high otherwise. Input stalls are counted in the BACKPRESSURE error.
+the descriptor queue is full, and high otherwise. Every cycle in which a beat
+waits for ``s_axis_tready`` sets the sticky BACKPRESSURE error (section 8).
+No count of these cycles is kept.
 
 4 Sequence Rules
 ----------------
@@ -646,7 +648,7 @@ The registers are listed below. Access types are RO (read only), RW, WO
    * - 0x010
      - ``ARM_STATUS``
      - RO
-     - 0
+     - 0x00000200
      - [1:0] state (0 IDLE, 1 VALIDATING, 2 PENDING), [2] ``DISARM_HELD``,
        [3] claim in progress, [7:4] last rejection reason, [8] active bank,
        [9] bank 0 locked, [10] bank 1 locked
@@ -712,8 +714,9 @@ The registers are listed below. Access types are RO (read only), RW, WO
      - default
      - active bank, layout below
 
-Counters wrap at ``2**32``. Backlog and commit latency are defined in
-section 6.4.
+``ARM_STATUS`` reads 0x00000200 after reset, because bank 0 is active and
+therefore locked. Counters wrap at ``2**32``. Backlog and commit latency are
+defined in section 6.4.
 
 6.3 Bank layout
 ~~~~~~~~~~~~~~~
@@ -954,7 +957,7 @@ beats from the second. The decoder starts its first
 window once its internal memories are initialized, while rounds collect
 in the pool. At ``MAX_DISTANCE`` 17 this takes 1,230 cycles, less than 13
 rounds of 96 cycles, so a stream started at once after reset loses no
-round.
+round (test ``start_after_reset_d17`` of ``make test``).
 
 10 Ordering of Simultaneous Requests
 ------------------------------------
