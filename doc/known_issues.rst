@@ -109,6 +109,19 @@ The issues are summarized in the table below.
      - Walker offer of the root table checked in simulation only
      - proof incomplete
      - possible hang
+   * - 25
+     - Stream and APB ports in the first cycle of reset
+     - departure from the requirements
+     - none beyond the cut that reset makes
+   * - 26
+     - Sizes set by the ``CQ_MAX_DISTANCE`` macro, not the parameter
+     - departure from the architecture
+     - none
+   * - 27
+     - Input backpressure kept as a sticky bit, input ready low in the
+       first cycle after reset
+     - departure from the architecture
+     - none
 
 1 Commit latency
 ----------------
@@ -471,3 +484,45 @@ finish its base case, and bounded checks took over a minute per step. The
 bounded proofs of the whole unit (issue 5) include the offer registers from
 reset. A lost walker would leave the pool one walker short until reset, and
 a double start would be caught by the assertions in simulation only.
+
+25 Stream and APB Ports in the First Cycle of Reset
+---------------------------------------------------
+
+``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are driven from flops
+with a synchronous reset (interface section 9). In the first cycle with
+``rst_n`` low they still show the state from before reset, so a beat or an
+APB access can complete at the clock edge at which the block enters reset.
+The requirements ask that no port accepts a transfer while the logic
+behind it is in reset, and an AXI4-Stream master must drive TVALID low
+during reset. Such a beat belongs to a packet or record that the same
+reset cuts off, so no record is wrong, but the upstream sees the beat as
+taken. Gating the three ports with ``rst_n`` would put a path without a
+register from an input to an output, which ``make sta`` rejects, so it
+needs a timing exception with its reason and a new run of every layout of
+``cq_ingress``, ``cq_egress`` and ``cq_cfg``. It was not built. The
+testbench source, an AXI4-Stream master on the same reset, drives TVALID
+low in reset, so no test offers a beat in the first cycle of reset, and the
+sink drops a record beat taken in that cycle with the record that reset
+cuts off.
+
+26 Sizes Set by a Macro
+-----------------------
+
+The architecture derives every size from the parameter ``MAX_DISTANCE``
+of ``cq_top``. In the RTL every size comes from the macro
+``CQ_MAX_DISTANCE``, which the file lists ``rtl/cq_d17.f`` and
+``rtl/cq_d5.f`` define, and the parameter only stops elaboration when the
+two differ (interface section 1). A build at another size therefore needs
+its own file list, not only a parameter override.
+
+27 Input Backpressure and Ready after Reset
+-------------------------------------------
+
+The architecture counts input backpressure in the status registers and
+lowers ``s_axis_tready`` only in reset and while the descriptor queue is
+full. The RTL keeps backpressure as the sticky BACKPRESSURE bit of
+``ERR_STATUS``, with no count, and its ready flop holds ``s_axis_tready``
+low in the first cycle after reset as well (interface sections 3.3 and 9).
+The input takes beats from the second cycle after reset, which the test
+``start_after_reset_d17`` of ``make test`` checks.
+
