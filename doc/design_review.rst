@@ -128,7 +128,10 @@ The table below lists the faults of the first review.
      - minor
      - The FIFO order is specified, vertices popped together go to lanes in
        ascending address, and no record depends on lane order.
-     - not covered while growth runs one lane
+     - ``engine_lane_order`` (a high pair popped ahead of two lower joined
+       vertices, d = 5 and 17), decodes compared with the model. No record
+       depends on lane order, so this cannot show a wrong order, and the
+       engine testbench does not check which lane takes each vertex.
    * - 13
      - The visit list of peel does not fit the 15-bit FIFO of grow, and
        overlapping tree build and peeling needs two reads and two writes
@@ -440,9 +443,13 @@ release.
        most 816 and a longest decode of at most 1,632 cycles at w = 17, and
        the estimated p99.9 of 3,501 exceeds the stall bound of 3,264.
      - major
-     - Both limits are compared. ``SUSTAIN_WINDOW_MIN`` stays at ``d``, and
-       ``stall_smallest_window_d17`` is expected to stay a known failure.
-     - ``make sustain``, ``stall_smallest_window_d17`` on the built RTL
+     - Both limits are compared, and ``SUSTAIN_WINDOW_MIN`` stays at ``d``.
+       ``stall_smallest_window_d17`` was expected to stay a known failure.
+       It passed on the shorter growth pass, with the worst record at 2,900
+       cycles against 3,264 (known issue 2). It also passed in the ``make
+       test`` run of ``doc/results.rst`` section 3 and is not listed in
+       ``dv/tests/known_failures.txt``.
+     - ``make sustain``, ``stall_smallest_window_d17`` in ``make test``
    * - 38
      - The median row was a sum of part medians, per-graph savings were
        taken off two-graph latency figures, and the first release was put

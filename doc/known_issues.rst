@@ -31,8 +31,9 @@ The issues are summarized in the table below.
      - missed target
      - late records
    * - 2
-     - Stall bound missed at d = 17 with random weight classes
-       (``make reconfig``)
+     - Stall bound missed with random weight classes in epochs of
+       d = 13, 15 and 17 of ``reconfig_d17`` (``make reconfig``,
+       ``MAX_DISTANCE`` 17)
      - missed target
      - late records
    * - 3
@@ -223,17 +224,18 @@ simulation only. An abstract proof of the links does not check the content
 of responses, so a stale-root lock removed in a copy of the design still
 passes it.
 
-The cover tasks of both checks run on btormc and find their cover traces
-in 81 s and 42 s of process time. With smtbmc the cover from reset reached
-its cover point in step 27 and then spent minutes writing the trace files
-that SymbiYosys always writes for a reached cover, so it ran out of its
-600 s limit in a ``.ci/run`` pinned to two cores. The bmc tasks stay on
-smtbmc and took 413 s of 600 s (from reset) and 495 s of 1,200 s (from a
-forest) in that run, with every target started at once on a busy machine.
-``.ci/run`` now runs the proofs alone first on fewer than four cores, and
-pinned to two cores the two bmc tasks then took 85 s and 100 s. The check
-from reset still has the least room of all tasks on a slow or busy
-machine.
+The cover tasks of both checks run on btormc. In the ``.ci/run`` of this
+revision pinned to two cores (``doc/results.rst`` section 1) they took 45 s
+(from reset) and 18 s (from a forest). With smtbmc the cover from reset
+reached its cover point in step 27 and then spent minutes writing the trace
+files that SymbiYosys always writes for a reached cover, so it ran out of
+its 600 s limit in an earlier ``.ci/run`` pinned to two cores. The bmc
+tasks stay on smtbmc and took 413 s of 600 s (from reset) and 495 s of
+1,200 s (from a forest) in that earlier run, with every target started at
+once on a busy machine. ``.ci/run`` now runs the proofs alone first on
+fewer than four cores, and in the two-core run of this revision the two
+bmc tasks then took 85 s and 100 s. The check from reset still has the
+least room of all tasks on a slow or busy machine.
 
 7 Layout and Gate Level
 -----------------------

@@ -138,9 +138,13 @@ the SRAM macro models.
      - records bit-exact from the first round after reset
      - ``random_start_d17`` passes, three power-ons from random RAM and
        register contents, 80 records each. ``make test`` runs every
-       top-level test from the start seed 7. Runs of the top-level tests
+       top-level test from the start seed 7 (``+verilator+seed+7`` in
+       ``RUN_FLAGS`` of ``dv/Makefile``). Runs of the top-level tests
        from the start seeds 1001, 2002 and 3003, made outside any make
-       target on the revision before the units were split, also passed
+       target on the revision before the units were split, also passed.
+       Such a run from start seed 1001 is made by ``make test
+       RUN_FLAGS="+verilator+rand+reset+2 +verilator+seed+1001"``, and
+       the other two alike
      - ``make test``
    * - RAM wrappers on the SRAM macro models
      - every shape of both builds matches a plain array

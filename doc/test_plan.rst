@@ -396,6 +396,62 @@ store holds 64 events (``EVENT_DEPTH``) instead of 512. They form the part
    * - ``engine_open_top_w1``
      - A lone defect that reaches the open top of a normal window of one
        round.
+   * - ``engine_lanes_one_bank``
+     - Four defects whose root table words lie in one bank, spaced apart
+       where the bank allows, form the whole stream of a closed window of
+       6 layers, so the first pass, and every pass while they keep an open
+       edge, pops them as one group and their four lane requests reach that
+       bank in one cycle. Every bank, both graphs, d = 5 and 17, every edge
+       of class 0 or of class 2.
+   * - ``engine_lanes_one_root``
+     - Five defects in a column over class-0 time edges with class-1
+       spatial edges, or in a diagonal chain over class-0 spatial edges
+       with class-1 time edges, form one odd cluster at the boundary in the
+       first step. The next pass pops four members of it together, and the
+       four lane finds walk to one root. Three boundary vertices, both
+       graphs, d = 9 and 17, closed windows of 8 layers.
+   * - ``engine_edge_both_ends``
+     - The two ends of one edge are the only defects, so two lanes add
+       support to that edge in the same cycle. Every spatial direction and
+       the time edge, at class 1 and class 3 (four passes until full), and
+       at class 2 with a dead qubit on the edge, which fills from both
+       lanes at once. Both graphs, d = 5 and 17.
+   * - ``engine_neighbor_same_group``
+     - Defects ``v`` and ``w`` pair over a class-0 edge in the first step,
+       and defect ``u`` is a neighbor of ``v`` over a class-1 edge. The
+       three are popped as one group, so the lane of ``u`` grows the
+       ``u``-``v`` edge while the lane of ``v`` reads its inactive cluster,
+       until the edge fills in the third pass and joins the clusters. Every
+       spatial direction and the time edge, two boundary vertices, both
+       graphs, d = 9 and 17.
+   * - ``engine_lane_order``
+     - Defect ``a`` at the boundary in layer 1 has class-0 edges, and a
+       high pair in layers 4 and 5 or in layer 4 across a spatial edge has
+       class-3 edges. ``a`` leaves the FIFO in the second pass, and its
+       neighbors join behind the high pair, so the third pass pops the
+       pair ahead of two lower vertices, which the lanes must take in
+       ascending address. Both graphs, d = 5 and 17, ``G`` = 4.
+   * - ``engine_fusion_overflow``
+     - Every vertex of the window is a defect, so fusions arrive from four
+       lanes faster than the union phase takes them and the fusion store
+       overflows. Five windows are run: normal windows of 6 layers at
+       d = 17 with random classes, of 34 layers at d = 5 with class 0 and
+       of 10 layers at d = 5 with random classes, and closures at d = 3 of
+       34 layers with a closed top and of 6 layers with an open top and
+       carries, both with class 0. The class-0 windows must end in one
+       growth step.
+   * - ``engine_noise_d17_0p1``, ``_0p3``
+     - 200 normal windows each at d = 17, w = 17, with every weight class
+       0 and defects from data and measurement errors at 0.1 % or 0.3 %,
+       in both graphs. The bench prints the mean and worst cycles of
+       growth, peeling and the whole decode and the root table requests
+       per cycle, and these figures do not decide the result.
+   * - ``engine_sustained_range``
+     - Normal windows of 2w layers at 0.3 % for every odd d from 3 to 17
+       and w of 3, 5 and d (up to d), 20 to 100 windows per point, with
+       the 0.3 % windows of ``engine_noise_d17_0p3`` reused for d = 17,
+       w = 17. The bench prints the mean and worst decode against 96 w
+       cycles, and these figures do not decide the result.
    * - ``engine_fence_union_tail``
      - Defect ``x``, the lowest of the window, is joined in the first step
        to the highest defect over a class-0 time edge, behind three or
@@ -845,17 +901,18 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - Make target
    * - Throughput
      - d = 17, rounds every 96 cycles, 0.3% data and measurement noise,
-       20,000 rounds
+       20,000 rounds (``throughput_d17``)
      - no overrun
      - ``throughput``
    * - Latency
      - d = 17, 0.1% noise, TREADY high, at least 10,000 windows, from the
        acceptance of a window's last round to the last beat of its records
+       (``latency_d17_part1`` and ``latency_d17_part2`` side by side)
      - 99.9th percentile at most 600 cycles
      - ``latency``
    * - Accuracy
-     - 0.3% noise at d = 5, 9 and 13 on the model, RTL runs at d = 9, 13
-       and 17 bit-exact with it
+     - 0.3% noise at d = 5, 9 and 13 on the model (``accuracy_model``),
+       RTL runs at d = 9, 13 and 17 bit-exact with it
      - logical failure rate per round falls with distance, shown at 95%
        confidence
      - ``accuracy``, ``accuracy-long``
@@ -905,6 +962,13 @@ which is bound in the measurement builds only.
      - the later of the two graphs' peel ``done`` pulses
    * - record output
      - the last beat of the records, which can come before peeling ends
+
+``make reconfig`` first runs ``window_sweep_d5``, which sends 1,000 rounds
+(``CQ_SWEEP_ROUNDS``) at 0.3% with TREADY high at every accepted window of
+d = 3 and 5, first with every weight class 0 and then with random classes.
+Every record is compared with the model, and the worst backlog and the
+dropped rounds of each window are printed. A dropped round does not fail
+it.
 
 ``reconfig_d17`` fails when a record is lost, duplicated or misordered, when
 a record exceeds the stall bound, when an arm ends with another reason than
