@@ -107,11 +107,11 @@ export USE_FILL          = 1
 export PDN_TCL           = $(CQ_ROOT)/syn/pdn.tcl
 
 # The incremental global routing of the timing repair stops in cq_ingress
-# with GRT-0183 (heap underflow during 3D maze routing), a fault of the
-# installed OpenROAD. That unit skips the repair in global routing; its
-# placement and clock tree repair still run, and layout_check.py still
+# and cq_grow with GRT-0183 (heap underflow during 3D maze routing), a fault
+# of the installed OpenROAD. These units skip the repair in global routing;
+# their placement and clock tree repair still run, and layout_check.py still
 # requires non-negative setup and hold slack on the extracted parasitics.
-ifeq ($(CQ_UNIT),cq_ingress)
+ifneq ($(filter $(CQ_UNIT),cq_ingress cq_grow),)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
