@@ -433,7 +433,7 @@ The decoder sustains a window ``w`` at distance ``d`` at one round per 96
 cycles when ``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE``. A bank with a
 smaller window is rejected with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in
 ``cq_pkg`` (``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the
-values below. On this revision the smallest window equals the distance.
+values below, which admit exactly the windows from ``d`` to ``MAX_DISTANCE``.
 
 .. list-table:: Smallest sustained window
    :header-rows: 1
@@ -476,10 +476,12 @@ point decodes 200 windows up to ``d = 9``, 100 at 11 and 13 and 50 at 15
 and 17, alternating the graphs. The first decode after reset is left out,
 because it waits for the support table sweep.
 
-The figures that set the table are given below in cycles, for random
-weight classes, as measured by ``make sustain`` on the built growth
-schedule. No window below ``d`` meets the limits at any distance, and the
-table shows the window ``d - 1`` for each.
+The figures below are in cycles, for random weight classes, as measured by
+``make sustain`` on this revision. At ``d = 11`` the window 10 meets both
+limits (mean 438.2 against 480, longest 901 against 960), but the table
+still holds 11 there, because it was set from a sweep of an earlier engine
+(known issue 3). No other window below ``d`` meets the limits. The table
+shows the window ``d - 1`` for each distance.
 
 .. list-table:: Decode cycles with random weight classes
    :header-rows: 1
@@ -493,74 +495,75 @@ table shows the window ``d - 1`` for each.
      - 96*(d - 1)
      - Class 0 down to
    * - 3
-     - 55.0
-     - 380
+     - 48.3
+     - 357
      - 288
-     - 35.9
-     - 442
+     - 34.3
+     - 475
      - 192
-     - 3
+     - 2
    * - 5
-     - 145.1
-     - 605
+     - 121.9
+     - 551
      - 480
-     - 125.9
-     - 514
+     - 105.8
+     - 418
      - 384
-     - 3
+     - 2
    * - 7
-     - 268.6
-     - 870
+     - 225.0
+     - 826
      - 672
-     - 245.1
-     - 737
+     - 204.0
+     - 695
      - 576
      - 3
    * - 9
-     - 385.2
-     - 865
+     - 339.9
+     - 825
      - 864
-     - 374.4
-     - 880
+     - 326.6
+     - 838
      - 768
-     - 5
+     - 2
    * - 11
-     - 496.6
-     - 927
+     - 452.4
+     - 880
      - 1,056
-     - 481.9
-     - 958
+     - 438.2
+     - 901
      - 960
      - 4
    * - 13
-     - 774.0
-     - 1,520
+     - 715.3
+     - 1,444
      - 1,248
-     - 705.0
-     - 1,440
+     - 649.3
+     - 1,361
      - 1,152
      - 6
    * - 15
-     - 1,016.4
-     - 1,783
+     - 937.9
+     - 1,703
      - 1,440
-     - 1,020.2
-     - 1,928
+     - 946.6
+     - 1,809
      - 1,344
-     - 5
+     - 4
    * - 17
-     - 1,604.4
-     - 2,501
+     - 1,495.1
+     - 2,348
      - 1,632
-     - 1,533.8
-     - 2,706
+     - 1,436.4
+     - 2,571
      - 1,536
-     - 6
+     - 4
 
 With every weight class 0 the limits hold down to the window in the last
-column, so the range is set by the random classes. Note that with random
-classes the window ``w = d`` also misses the limits at every distance but
-11. The whole table must be derived again whenever the engine changes.
+column, so the range is set by the random classes. With random classes the
+window ``w = d`` misses the limits at d = 3, 5, 7, 13, 15 and 17 and meets
+them at 9 and 11. The whole table must be derived again whenever the engine
+changes.
 
 6 Register Map
 --------------

@@ -187,8 +187,12 @@ records.
 Because of the same tails, the sustained range holds only windows of at
 least the distance (``SUSTAIN_WINDOW_MIN[d] = d``, interface section 5.6).
 With random classes the window of the distance itself misses the limits of
-that section at every distance but 11 (``make sustain``). With every weight
-class 0 the rule would admit windows down to 3 at d = 3 to 7.
+that section at d = 3, 5, 7, 13, 15 and 17 and meets them at 9 and 11
+(``make sustain`` on this revision). The same run finds the window 10 at
+d = 11 within both limits, which the table does not admit, because it was
+set from the sweep of an earlier engine and was not changed in the RTL.
+With every weight class 0 the rule would admit windows down to 2 to 6,
+depending on the distance.
 
 4 Root table rate and size
 --------------------------

@@ -175,12 +175,10 @@ are listed below.
      - ``make test`` (``dv/unit/engine``)
    * - Same with random weight classes, w = d
      - within ``96*d`` cycles on average
-     - mean and longest decode: d = 11: 496.6 and 927 over 100 windows,
-       d = 13: 774.0 and 1,520 over 100, d = 15: 1,016.4 and 1,783 over
-       50 on the revision before the shorter growth pass, d = 17: 1,495.1
-       and 2,348 over 50 against 1,632 on the shorter growth pass
-       (``SUSTAIN_GROUPS`` 17 only, 1,604.4 and 2,501 before). Every
-       distance in interface section 5.6
+     - mean and longest decode: d = 9: 339.9 and 825 over 200 windows,
+       d = 11: 452.4 and 880 over 100, d = 13: 715.3 and 1,444 over 100,
+       d = 15: 937.9 and 1,703 over 50, d = 17: 1,495.1 and 2,348 over 50
+       against 1,632. Every distance in interface section 5.6
      - ``make sustain``
    * - Growth profile at d = 17, w = 17
      - none

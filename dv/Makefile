@@ -436,12 +436,14 @@ latency: build-meas-d17
 	sort -n $(MEAS_LOGS)/latency_d17_part1.samples $(MEAS_LOGS)/latency_d17_part2.samples | awk ' \
 	  { value[NR] = $$1; sum += $$1 } \
 	  END { \
-	    if (NR == 0) exit 1; \
+	    if (NR == 0) exit 2; \
 	    rank = int(0.999 * NR); if (rank < 0.999 * NR) rank++; \
 	    met = value[rank] <= 600 && NR >= 10000; \
 	    printf "latency over both halves: mean %.1f, max %d cycles\n", sum / NR, value[NR]; \
 	    printf "latency 99.9th percentile: %d cycles over %d windows (target 600 cycles over at least 10000 windows)%s\n", \
-	      value[rank], NR, met ? "" : ", MISSED" }' || exit 1; \
+	      value[rank], NR, met ? "" : ", MISSED"; \
+	    exit (met ? 0 : 1) }'; \
+	case $$? in 0) ;; 1) status=1 ;; *) exit 1 ;; esac; \
 	for part in 2:dispatch 3:growth 4:peeling 5:record_output_after_the_last_peel \
 	    6:peel_start_to_every_layer_final 7:every_layer_final_to_the_last_peel \
 	    8:peel_start_to_the_first_record_beat 9:every_layer_final_to_the_last_record_beat; do \
@@ -455,7 +457,8 @@ latency: build-meas-d17
 	        gsub("_", " ", name); \
 	        printf "latency %s over both halves: median %d, 99.9th percentile %d cycles\n", \
 	          name, value[int((NR + 1) / 2)], value[rank] }' || exit 1; \
-	done
+	done; \
+	exit $$status
 
 accuracy: build-meas-d17
 	$(call measure,d17,accuracy_model)
