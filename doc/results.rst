@@ -14,19 +14,22 @@ target is listed there as well.
 1 Revisions
 -----------
 
-The regression, coverage, mutant and proof figures come from one
-``.ci/run`` of this revision pinned to two cores, on a clean clone with an
-empty HOME, while a layout ran on three other cores. A second run on eight
-cores with no other job gave the same results. ``make throughput`` and
-``make reconfig`` were run on this revision. ``make latency``, ``make
-profile`` and ``make sustain`` were run on revision c5e587c, before the
-registered walker offer of the root table, the smallest-need tree of
-growth (which eqy proves equivalent) and the decode start that waits for
-the root table generation. ``make throughput`` and ``make reconfig`` gave
-the same figures on both revisions. The full-size block and the reduced-build netlist were
-synthesized from the RTL of this revision. The other figures come from
-earlier revisions, as each row says, and the layout rows name the revision
-they were measured on.
+The figures are of release 1.0. Its RTL, model and testbench are those of
+revision c10188e, and the later revisions change documents, layout
+settings of ``cq_grow`` and ``cq_uf``, the netlist preparation of ``make
+gate`` and the exit status of ``make latency`` only. ``make latency``,
+``make throughput``, ``make reconfig``, ``make accuracy``, ``make profile``,
+``make sustain``, ``make sta FLOW_VARIANT=units`` and ``make gate`` were
+run on the release revision or on a revision with the same RTL and
+testbench, each once. The regression, coverage, mutant and proof figures
+come from one ``.ci/run`` of a revision with the same RTL and testbench,
+pinned to two cores, on a clean clone with an empty HOME, while a layout
+ran on three other cores. A second run on eight cores with no other job
+gave the same results. ``make accuracy-long`` runs the model alone for
+several hours and was not repeated. Its figures were entered at revision
+64d151f, and the model has changed since in its window plan, its status
+registers and its self-tests. The layout rows name
+the revision they were measured on.
 
 2 Requirement Targets
 ---------------------
