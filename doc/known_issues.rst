@@ -50,7 +50,7 @@ The issues are summarized in the table below.
      - proof incomplete
      - possible hang
    * - 7
-     - Two units not laid out, netlist test not run on this revision
+     - ``cq_grow`` and ``cq_uf`` not laid out
      - sign-off missed
      - none
    * - 8
@@ -254,47 +254,38 @@ fewer than four cores, and in the two-core run of this revision the two
 bmc tasks then took 85 s and 100 s. The check from reset still has the
 least room of all tasks on a slow or busy machine.
 
-7 Layout and Gate Level
------------------------
+7 Layout of cq_grow and cq_uf
+-----------------------------
 
-Layout has been run for ``cq_status``, ``cq_egress``, ``cq_cfg``,
-``cq_window``, ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` of
-the reduced build only (``make pnr UNIT=<name>``), and every one of them
-passes. The ``cq_status`` layout is of the revision before its backlog and
-latency events were aligned to four cycles. ``cq_grow`` and ``cq_uf``, the
-two largest units, are not laid out, so ``make pnr`` fails. ``cq_grow`` was
-stopped in global placement in its only run (167,199 cells and 3.21 mm2
-with 16 SRAM macros as synthesized).
+Layout passes for ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
+``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` of the reduced
+build (``make pnr UNIT=<name>``). ``cq_grow`` and ``cq_uf``, each about
+167,000 cells at ``MAX_DISTANCE`` 5, are not laid out, so ``make pnr``
+fails. Each had two runs, and detailed routing finished in neither.
 
-The ``cq_uf`` layout of this RTL (``make pnr UNIT=cq_uf``, three threads)
-reached detailed routing and was stopped there. Synthesis gave 167,227
-cells and 2.10 mm2, of which 12,726 tie cells, and the core was placed at
-34 % utilization. Synthesis took 6 minutes, floorplan to clock tree 31
-minutes and global routing 19 minutes. After the timing repair of global
-routing the worst setup slack was -0.063 ns at the slow corner and the
-worst hold slack 0.202 ns. The failing path starts at the input port
-``uf_if.lane_valid`` with its 3.12 ns input budget and carries eight
-delay cells (5.5 ns in all) that hold repair inserted. The port's minimum input
-delay of 0.52 ns is far below the 2.1 ns that the clock tree takes to reach
-the registers, so every input path of a unit laid out alone is padded for
-hold. The first iteration of detailed routing took 77 minutes and left
-175,135 violations, most of them shorts and spacing violations on Metal2
-(82,003 and 64,173), and the run was stopped 20 minutes into the second,
-so neither DRC nor timing after routing is known. The run of an earlier
-revision was stopped at 20 % of the first iteration.
+The best figures are those of the second runs, on a 30 % core at a
+placement density of 0.40 with 15 % of each routing layer kept free in
+global routing (``syn/README.rst`` section 4.3). ``cq_uf`` ended global
+routing with -0.08 ns of setup slack at the slow corner and 0.20 ns of
+hold slack, and left 127,815 and then 80,005 violations after the first two
+iterations of detailed routing (59 and 30 minutes on three threads).
+``cq_grow``, which skips the timing repair of global routing because it
+stops there with GRT-0183, ended global routing with -1.86 ns of setup
+slack and -0.49 ns of hold slack, and left 55,842 and then 17,460
+violations (37 and 26 minutes on two threads). Most violations are Metal2
+shorts and spacing violations at low global routing use, so the cell pins
+are too dense for the router, and the routing would need hours more in
+either unit. The setup paths carry long buffer and delay chains from the
+timing repair, including the hold padding of every unit input, whose
+minimum delay of 0.52 ns lies far below the clock tree delay of about
+2.1 ns.
 
-``cq_ingress`` skips the timing repair of global routing, because that
-repair stops with the router error GRT-0183 (heap underflow during 3D maze
-routing) in the installed OpenROAD (``syn/README.rst`` section 4). Each
-unit is timed with the port budgets of the whole block (3.12 ns of input
-and output delay), which is pessimistic for a path that runs through a
-unit from port to port.
-
-``make gate`` on the reduced-build netlist of this RTL passed ``gate_elab``
-and ``gate_reset``. ``gate_d3`` did not run, because the kernel stopped the
-Verilator conversion of the flattened netlist at 15.1 GB of memory while
-other jobs ran, so ``make gate`` failed. ``gate_d3`` passed on the netlist
-of an earlier revision.
+``cq_ingress`` and ``cq_grow`` skip the timing repair of global routing,
+because that repair stops with the router error GRT-0183 (heap underflow
+during 3D maze routing) in the installed OpenROAD. Each unit is timed with
+the port budgets of the whole block (3.12 ns of input and output delay),
+which is pessimistic for a path that runs through a unit from port to
+port.
 
 8 Front-end select typing
 -------------------------

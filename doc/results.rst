@@ -332,14 +332,14 @@ below.
        hold slack at the slow and fast corners
      - ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
        ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` pass:
-       WNS 0.855, 3.626, 1.540, 2.515, 2.464, 2.374, 0.471 and 1.685 ns
-       slow, 2.872, 3.945, 3.123, 3.517, 5.402, 3.418, 2.614 and 3.146 ns
-       fast, worst hold 0.200, 0.193, 0.198, 0.188, 0.189, 0.165, 0.056
+       WNS 1.058, 3.626, 1.540, 2.515, 2.464, 2.374, 0.471 and 1.685 ns
+       slow, 2.933, 3.945, 3.123, 3.517, 5.402, 3.418, 2.614 and 3.146 ns
+       fast, worst hold 0.193, 0.193, 0.198, 0.188, 0.189, 0.165, 0.056
        and 0.172 ns, no DRC violation. ``cq_grow`` and ``cq_uf`` are not
-       laid out: the ``cq_uf`` run of this RTL left 175,135 violations
-       after the first iteration of detailed routing and was stopped in
-       the second (known issue 7). Revisions and run times are given in
-       ``syn/README.rst`` sections 4.2 and 4.3
+       laid out: in their second runs detailed routing left 17,460 and
+       80,005 violations after two iterations and was stopped (known issue
+       7). Revisions and run times are given in ``syn/README.rst`` sections
+       4.2 and 4.3
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
