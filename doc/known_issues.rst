@@ -268,11 +268,11 @@ placement density of 0.40 with 15 % of each routing layer kept free in
 global routing (``syn/README.rst`` section 4.3). ``cq_uf`` ended global
 routing with -0.08 ns of setup slack at the slow corner and 0.20 ns of
 hold slack, and left 127,815 and then 80,005 violations after the first two
-iterations of detailed routing (59 and 30 minutes on three threads).
+iterations of detailed routing (59 and 46 minutes on three threads).
 ``cq_grow``, which skips the timing repair of global routing because it
 stops there with GRT-0183, ended global routing with -1.86 ns of setup
-slack and -0.49 ns of hold slack, and left 55,842 and then 17,460
-violations (37 and 26 minutes on two threads). Most violations are Metal2
+slack and -0.49 ns of hold slack, and left 55,842, 17,460 and 14,598
+violations after three iterations (37, 26 and 18 minutes on two threads). Most violations are Metal2
 shorts and spacing violations at low global routing use, so the cell pins
 are too dense for the router, and the routing would need hours more in
 either unit. The setup paths carry long buffer and delay chains from the
