@@ -343,14 +343,13 @@ below.
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
-     - On the netlist of this RTL (897,526 cells, 14.69 mm2, 24 minutes
-       of synthesis by ``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5``):
-       ``gate_elab`` seven tests pass, compile 290 s; ``gate_reset`` every
-       control output known for 3,000 cycles after reset, compile 64 s,
-       run 349 s. ``gate_d3`` did not run: the Verilator conversion of the
-       flattened netlist was stopped by the kernel at 15.1 GB of memory
-       beside other jobs, so ``make gate`` failed. On the netlist of an
-       earlier revision ``gate_d3`` gave 275 records bit-exact with the
-       model, compile 2,146 s, run 13 s (known issue 8 gives the
-       front-end fault that ``gate_elab`` guards)
+     - On the netlist of the release RTL (synthesized by ``make synth
+       CQ_DISTANCE=5 FLOW_VARIANT=d5`` in 20 minutes) all three checks
+       pass. ``gate_elab``: seven tests pass, compile 272 s.
+       ``gate_reset``: every control output known for 3,000 cycles after
+       reset, compile 64 s, run 284 s. ``gate_d3``: 275 records bit-exact
+       with the model over 17,649 cycles with backpressure, compile
+       1,321 s, run 5 s, with a peak of 7.0 GB in the Verilator conversion
+       and 7.4 GB in the flattening (known issue 8 gives the front-end
+       fault that ``gate_elab`` guards)
      - ``make gate``
