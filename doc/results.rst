@@ -349,7 +349,9 @@ below.
        ``gate_reset``: every control output known for 3,000 cycles after
        reset, compile 64 s, run 284 s. ``gate_d3``: 275 records bit-exact
        with the model over 17,649 cycles with backpressure, compile
-       1,321 s, run 5 s, with a peak of 7.0 GB in the Verilator conversion
-       and 7.4 GB in the flattening (known issue 8 gives the front-end
-       fault that ``gate_elab`` guards)
+       1,321 s, run 5 s. The whole target took 2,008 s and needs about
+       8 GB of free memory, with peaks of 7.3 GB in the flattening, 7.0 GB
+       in the Verilator conversion and 7.6 GB in the Icarus run of
+       ``gate_reset`` (known issue 8 gives the front-end fault that
+       ``gate_elab`` guards)
      - ``make gate``
