@@ -261,7 +261,7 @@ Layout passes for ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
 ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` of the reduced
 build (``make pnr UNIT=<name>``). ``cq_grow`` and ``cq_uf``, each about
 167,000 cells at ``MAX_DISTANCE`` 5, are not laid out, so ``make pnr``
-fails. Each had two runs, and detailed routing finished in neither.
+fails. Each had two runs, and neither layout reached the final report.
 
 The best figures are those of the second runs, on a 30 % core at a
 placement density of 0.40 with 15 % of each routing layer kept free in
@@ -271,14 +271,16 @@ hold slack, and left 127,815 and then 80,005 violations after the first two
 iterations of detailed routing (59 and 46 minutes on three threads).
 ``cq_grow``, which skips the timing repair of global routing because it
 stops there with GRT-0183, ended global routing with -1.86 ns of setup
-slack and -0.49 ns of hold slack, and left 55,842, 17,460 and 14,598
-violations after three iterations (37, 26 and 18 minutes on two threads). Most violations are Metal2
-shorts and spacing violations at low global routing use, so the cell pins
-are too dense for the router, and the routing would need hours more in
-either unit. The setup paths carry long buffer and delay chains from the
-timing repair, including the hold padding of every unit input, whose
-minimum delay of 0.52 ns lies far below the clock tree delay of about
-2.1 ns.
+slack and -0.49 ns of hold slack. Its detailed routing ended with no
+violation after six iterations (106 minutes on two threads), and 10 nets
+still had antenna violations when the run was stopped in the second round
+of antenna repair. Most routing violations are Metal2 shorts and spacing
+violations at low global routing use, so the cell pins are too dense for
+the router in the first iterations. ``cq_uf`` would need hours more of
+routing, and ``cq_grow`` fails setup and hold after global routing. The
+setup paths carry long buffer and delay chains from the timing repair,
+including the hold padding of every unit input, whose minimum delay of
+0.52 ns lies far below the clock tree delay of about 2.1 ns.
 
 ``cq_ingress`` and ``cq_grow`` skip the timing repair of global routing,
 because that repair stops with the router error GRT-0183 (heap underflow

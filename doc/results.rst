@@ -336,9 +336,10 @@ below.
        slow, 2.933, 3.945, 3.123, 3.517, 5.402, 3.418, 2.614 and 3.146 ns
        fast, worst hold 0.193, 0.193, 0.198, 0.188, 0.189, 0.165, 0.056
        and 0.172 ns, no DRC violation. ``cq_grow`` and ``cq_uf`` are not
-       laid out: in their second runs detailed routing left 14,598
-       violations after three iterations and 80,005 after two, and was
-       stopped (known issue 7). Revisions and run times are given in ``syn/README.rst`` sections
+       laid out. In their second runs detailed routing of ``cq_grow``
+       ended with no violation but setup and hold failed after global
+       routing (-1.86 and -0.49 ns), and ``cq_uf`` left 80,005 violations
+       after two iterations (known issue 7). Revisions and run times are given in ``syn/README.rst`` sections
        4.2 and 4.3
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
