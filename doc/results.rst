@@ -22,10 +22,10 @@ gate`` and the exit status of ``make latency`` only. ``make latency``,
 ``make sustain``, ``make sta FLOW_VARIANT=units`` and ``make gate`` were
 run on the release revision or on a revision with the same RTL and
 testbench, each once. The regression, coverage, mutant and proof figures
-come from one ``.ci/run`` of a revision with the same RTL and testbench,
-pinned to two cores, on a clean clone with an empty HOME, while a layout
-ran on three other cores. A second run on eight cores with no other job
-gave the same results. ``make accuracy-long`` runs the model alone for
+come from one ``.ci/run`` of the release revision on eight cores with no
+other job, on a clean clone with an empty HOME. Earlier runs of a revision
+with the same RTL and testbench, one of them pinned to two cores while a
+layout ran on three other cores, gave the same results. ``make accuracy-long`` runs the model alone for
 several hours and was not repeated. Its figures were entered at revision
 64d151f, and the model has changed since in its window plan, its status
 registers and its self-tests. The layout rows name
@@ -129,13 +129,15 @@ the SRAM macro models.
    * - CPU time and wall time of ``.ci/run``
      - 180 core-minutes, two cores within 120 minutes, 30 minutes as the
        aim on eight cores
-     - Eight cores with no other job: 19 minutes and 146 core-minutes
-       (mutants 92 with four copies, regression 42 with four slots, formal
-       10, lint and elaboration 1.7). Pinned to two cores while a layout
-       ran on three others: 64 minutes and 126 core-minutes (mutants 81,
-       regression 37, formal 7, lint and elaboration 1.5), with ``make
-       formal`` run alone first. Both runs on a clean clone with an empty
-       HOME, all six targets passed
+     - Release revision on eight cores with no other job: 14 minutes and
+       109 core-minutes (mutants 70 with four copies, regression 32 with
+       four slots, formal 6.5, lint and elaboration 1.3). Earlier, on the
+       same RTL and testbench: 19 minutes and 146 core-minutes on eight
+       cores, and pinned to two cores while a layout ran on three others
+       64 minutes and 126 core-minutes (mutants 81, regression 37, formal
+       7, lint and elaboration 1.5), with ``make formal`` run alone first.
+       Every run on a clean clone with an empty HOME, all six targets
+       passed
      - ``bash .ci/run``, ``taskset -c 0,1 bash .ci/run``
    * - Random start state at full size
      - records bit-exact from the first round after reset
