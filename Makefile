@@ -19,11 +19,19 @@ export TMPDIR := /tmp
 FORMAT_FLAGS := rtl/verible_format.flags
 RTL_SOURCES  := $(wildcard rtl/*.sv rtl/*/*.sv)
 
+# Each build is linted twice, the second time on the macro branch of the RAM
+# wrappers with the macro models that it instantiates
+MACRO_LINT := +define+CQ_SRAM_MACROS -f dv/sram/sram_models.f
+
 lint:
 	@for list in $(FILE_LISTS); do \
-	  echo "lint $$list"; \
-	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(CHECKS) --top-module $(TOP) || exit 1; \
-	  slang -q -f $$list -f $(CHECKS) --top $(TOP) || exit 1; \
+	  for branch in array macro; do \
+	    extra=; \
+	    if [ $$branch = macro ]; then extra="$(MACRO_LINT)"; fi; \
+	    echo "lint $$list $$branch"; \
+	    verilator --lint-only -Wall $(WAIVERS) $$extra -f $$list -f $(CHECKS) --top-module $(TOP) || exit 1; \
+	    slang -q $$extra -f $$list -f $(CHECKS) --top $(TOP) || exit 1; \
+	  done; \
 	done
 	@echo "format $(words $(RTL_SOURCES)) files"
 	@verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify --inplace $(RTL_SOURCES) || \
@@ -79,6 +87,24 @@ synth:
 sta: synth
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	  NUM_CORES=2 RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+
+# Cells between a flop or wrapper input and each macro pin, for the RAM
+# wrappers of more than one macro row in the d17 and d5 builds
+SRAM_PIN_SHAPES ?= 4896x46 1229x22 1224x28 1224x8 612x8 128x36
+
+.PHONY: sram-pins
+sram-pins:
+	@mkdir -p $(BUILD)/sram_pins
+	@failed=; \
+	for shape in $(SRAM_PIN_SHAPES); do \
+	  report=$(BUILD)/sram_pins/$$shape; \
+	  PINS_WORDS=$${shape%x*} PINS_WIDTH=$${shape#*x} PINS_NEXT_READ=1 PINS_REPORT=$$report.json \
+	    yosys -q -l $$report.log -c syn/sram_pins.tcl || { failed="$$failed $$shape"; continue; }; \
+	  echo "$$shape"; \
+	  python3 syn/sram_pins.py $$report.json > $$report.txt || failed="$$failed $$shape"; \
+	  grep -v ' 0 cells$$' $$report.txt; \
+	done; \
+	if [ -n "$$failed" ]; then echo "sram-pins: cells in front of macro pins of$$failed"; exit 1; fi
 
 # Generic cells and flops per unit, hierarchy kept, no technology mapping
 CQ_DISTANCE ?= 17

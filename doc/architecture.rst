@@ -448,11 +448,50 @@ bits (``FLOP_LIMIT_BITS``) from flops. The macro table and the selection,
 which picks the smallest total macro area, are held once in
 ``cq_sram_pkg``.
 
-Macro inputs are driven from flops. The caller drives the wrapper inputs
-from flops, the wrapper decodes the write row into one flop per row, and
-every row of a deep RAM reads, with the addressed row picked behind the
-output registers. The wrappers rely on a macro write completing beside a
-read of another address of the same macro (known issue 9).
+The ports of ``cq_sram_2p`` are listed below. The caller drives every input
+from a flop, except ``next_read_enable`` and ``next_read_address``.
+
+.. list-table:: Ports and parameters of cq_sram_2p
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Name
+     - Kind
+     - Function
+   * - ``WORDS``, ``WIDTH``
+     - parameter
+     - words and bits of the RAM
+   * - ``NEXT_READ``
+     - parameter
+     - 1 when the caller presents each read a cycle ahead as well, which
+       a RAM of more than one macro row requires
+   * - ``next_read_enable``, ``next_read_address``
+     - input
+     - the read of the next cycle, tied to zero without ``NEXT_READ``
+   * - ``read_enable``, ``read_address``
+     - input
+     - the read of this cycle
+   * - ``read_data``
+     - output
+     - the word read ``SRAM_LATENCY`` cycles earlier
+   * - ``write_enable``, ``write_address``, ``write_data``
+     - input
+     - the write of this cycle
+
+Every macro input is driven straight from a flop. The wrapper decodes the
+write row into one flop per row and holds each write for a cycle, with a
+bypass for a read of the held address. In a RAM of more than one macro row
+only the addressed row reads. The wrapper decodes the row of
+``next_read_address`` into one read enable flop per row, which drives
+``B_MEN`` of the macros of that row, while the macro addresses come from
+``read_address``. A row that does not read holds its output, and the row
+multiplexer behind the output registers never picks it. The read latency
+is the same with and without ``NEXT_READ``. In simulation an assertion
+checks that each read on the read ports is the one presented a cycle
+ahead.
+
+The wrappers rely on a macro write completing beside a read of another
+address of the same macro (known issue 10).
 
 Simulation uses the behavioural array of the wrapper. Defining
 ``CQ_SRAM_MACROS`` selects the macro branch instead, which then needs the
@@ -605,8 +644,13 @@ and data input driven straight from a flop, and so has the pool read that
 ``cq_window`` requests from ``cq_ingress``. The ring and record store
 requests are registered one cycle ahead of the RAM, so ring layers reach
 the defect stream and record beats reach the prefetch FIFO
-``SRAM_LATENCY + 1`` cycles after the request is decided. These are the
-two RAMs that could take decoded row enables (known issue 9).
+``SRAM_LATENCY + 1`` cycles after the request is decided.
+
+The support banks, the boundary FIFO and fusion store parts, the visited
+mark banks, the visit list and the toggle words set ``NEXT_READ``. Their
+owners keep the registered read as before and pass the input of its
+flops, with the reset applied, as the next read. Every other RAM is at
+most one macro row deep in both builds.
 
 4.3 Banks and strides
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1964,8 +2008,9 @@ no input port reaches an output port without a flop.
      - Structure
    * - RAM access
      - Macro inputs are driven from flops, and the read data is registered
-       behind the macro (``SRAM_LATENCY`` 2). A deep RAM reads every row and
-       picks the addressed row behind the output registers.
+       behind the macro (``SRAM_LATENCY`` 2). A deep RAM reads only the
+       addressed row, whose enable flop is decoded from the read presented
+       a cycle ahead, and picks that row behind the output registers.
    * - APB
      - The address is classified in the setup phase. Every transfer acts in
        its first access cycle and completes with one wait state, and the

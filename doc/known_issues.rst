@@ -10,7 +10,7 @@ Every missed target, unbuilt feature and known weakness of this revision is
 listed here under a fixed number, by which the other documents cite it.
 In RTL simulation and on the netlist of the reduced build the records stay
 bit-exact with the model, and records of dropped rounds are flagged. Issues
-5, 8, 9, 10, 11, 13, 18 and 24 are weaknesses that could give a wrong record or
+5, 8, 10, 11, 13, 18 and 24 are weaknesses that could give a wrong record or
 a hang in cases that no test has shown. Numbers of closed issues are not
 reused. A test that fails because of an issue is named in
 ``dv/tests/known_failures.txt`` and is reported by ``make test`` without
@@ -58,12 +58,9 @@ The issues are summarized in the table below.
        ``make gate``
      - tool fault
      - wrong corrections on the netlist if the construct returns
-   * - 9
-     - Every macro row read, write beside a read assumed
-     - assumption
-     - possible wrong record
    * - 10
-     - SRAM macro models written from datasheets, macro branch not linted
+     - SRAM macro models written from datasheets, write beside a read
+       assumed
      - assumption
      - possible wrong record
    * - 11
@@ -314,16 +311,6 @@ so the fault can come back with new code until ``gate_elab`` runs, and
 three checks of ``make gate`` pass, ``gate_d3`` with 275 records bit-exact
 with the model.
 
-9 Macro row reads
------------------
-
-Every row of a deep two-port RAM reads on each request, so that no logic
-sits in front of a macro input. The visit list of ``cq_peel`` reads 15
-macros where 3 are needed, and four other wrappers read 3 where 1 is needed
-(``syn/README.rst`` section 3.2). Decoded row enables need callers that
-present the read one cycle ahead. The wrappers rely on a macro write
-completing beside a read of another address of the same macro.
-
 10 SRAM macro models
 --------------------
 
@@ -331,8 +318,9 @@ The SRAM macro models in ``dv/sram`` are written from the macro datasheets,
 not taken from the PDK, because the PDK models return the old word beside a
 write of the same address where the datasheet leaves it undefined. A
 difference between the models and the macros would go unseen, also at gate
-level. The macro branch of the wrappers is not covered by ``make lint``, and
-its builds warn on the unused read port of each macro.
+level. The wrappers rely on a macro write completing beside a read of
+another address of the same macro, as the models do. A write that failed
+beside such a read would leave a wrong word in the RAM.
 
 11 Peel tree ranges
 -------------------

@@ -751,18 +751,33 @@ The support table test is listed below.
 
 In simulation a wrapper uses its behavioural array unless ``CQ_SRAM_MACROS``
 is defined. With the define it builds the macro tiles that synthesis
-builds, the held write with its bypass, the row enables, the tile output
-registers and the row multiplexer, on the models in ``dv/sram``. The models
+builds, the held write with its bypass, the write and read row enables, the
+tile output registers and the row multiplexer, on the models in
+``dv/sram``. The models
 run under Verilator and Icarus and follow the macro datasheets. A read
 beside a write of the same address on the other port returns X under
 Icarus and a fresh random word under Verilator, so a read that the bypass
 misses is caught. ``dv/sram/sram_models.f`` lists them, with paths from the
 repository root.
 
+A macro port reads at a rising clock edge at which its ``MEN`` and ``REN``
+pins are both high, and a port that does not read holds its output. In the
+macro branch each macro has a ``cq_sram_2p_row_check`` of ``dv/sram`` on its
+``B_MEN`` and ``B_REN`` pins. From the second edge on, it reports an error
+when the macro reads while the read on the wrapper ports addresses another
+row or none, and when the macro of the addressed row does not read. Each
+model counts the reads of each port. In every Verilator build, with either
+branch, the wrapper asserts that a read on its read ports equals the read presented on
+``next_read_enable`` and ``next_read_address`` a cycle earlier, and that the
+next-read ports stay at zero without ``NEXT_READ``.
+
 The wrapper tests of ``dv/unit/common`` are listed below. Each random bench
-fails when it never reads beside a write of the same address, never reads
-the word written in the cycle before, or, for a RAM of more than one macro
-row, never reads two rows back to back.
+decides its requests a cycle ahead and runs the wrapper with ``NEXT_READ``.
+It fails when it never reads beside a write of the same address, never
+reads the word written in the cycle before, or, for a RAM of more than one
+macro row, never reads two rows back to back. In the macro branch it also
+fails unless the port B reads of its macro models, counted from the second
+edge, equal the requests times the macros of one row.
 
 .. list-table:: RAM wrapper tests
    :header-rows: 1
@@ -778,8 +793,10 @@ row, never reads two rows back to back.
      - Directed checks of the 256 x 8 and 64 x 22 models under Verilator,
        under Icarus, and under Icarus with a timescale on the testbench
        only, as a gate-level testbench has. Write and read, held output,
-       bit mask, write-through, an undefined read beside a write of the
-       same address and the write that still lands.
+       no read and a held output with only one of ``B_MEN`` and ``B_REN``
+       high, one counted read per read, bit mask, write-through, an
+       undefined read beside a write of the same address and the write
+       that still lands.
    * - ``sram_shapes_tb``
      - Every shape of both builds and two more that tile the 256 x 16 and
        512 x 16 macros, macro branch, 20,000 cycles each on three seeds.

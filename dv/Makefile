@@ -20,7 +20,7 @@ include $(ROOT)/dv/compile.mk
 TB_DIR     := $(ROOT)/dv/tb
 TB_SOURCES := $(wildcard $(TB_DIR)/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(ROOT)/dv/model/cq_model.h $(ROOT)/sw/include/cq_regs.h
-RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
+RTL_FILES  := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*.vlt $(ROOT)/rtl/if/*.sv $(ROOT)/rtl/common/*.sv \
                          $(ROOT)/rtl/units/*.sv $(ROOT)/rtl/check/*.sv)
 UNIT_DIRS  := $(patsubst %/Makefile,%,$(wildcard unit/engine/Makefile unit/uf/Makefile unit/support/Makefile unit/common/Makefile))
 
@@ -70,7 +70,7 @@ KNOWN := $(ROOT)/dv/tests/known_failures.txt
 # one file only.
 VFLAGS := --cc --top-module cq_top \
           --assert --x-initial unique --x-assign unique \
-          -O3 -j 2 --output-groups 0 -Wall -Wno-fatal $(EXTRA_VERILATOR_FLAGS)
+          -O3 -j 2 --output-groups 0 -Wall -Wno-fatal rtl/lint_waivers.vlt $(EXTRA_VERILATOR_FLAGS)
 
 CXX_FLAGS := -std=c++17 -O2 -I$(TB_DIR) -I$(ROOT)/dv/model -I$(ROOT)/sw/include
 

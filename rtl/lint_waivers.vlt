@@ -16,3 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_desc_if.sv" -match "*read_word*"
 // One geometry serves graph, grow and peel; the graph reads only bank,
 // distance, layers and top
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cq_graph_if.sv" -match "*geometry*"
+
+// Port A of every two-port macro only writes, so its read data output is left
+// open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/common/cq_sram_2p.sv" -match "*A_DOUT*"

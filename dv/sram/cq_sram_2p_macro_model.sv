@@ -128,9 +128,15 @@ module cq_sram_2p_macro_model #(
   logic                       b_did_read;
   logic    [AddressWidth-1:0] b_did_address;
 
+  // Reads per port, for testbenches that count the macro reads of a request
+  longint unsigned            a_reads;
+  longint unsigned            b_reads;
+
   initial begin
-    a_time = -1;
-    b_time = -1;
+    a_time  = -1;
+    b_time  = -1;
+    a_reads = 0;
+    b_reads = 0;
   end
 
   task automatic write_word(logic enable, logic [AddressWidth-1:0] address, logic [WIDTH-1:0] data,
@@ -169,6 +175,9 @@ module cq_sram_2p_macro_model #(
     a_did_read    = a_read;
     a_did_address = a_address;
     write_word(a_write, a_address, a_data, a_mask);
+    if (a_read === 1'b1) begin
+      a_reads++;
+    end
     if (a_read === 1'b1 && a_write === 1'b1) begin
       a_dout <= (memory[a_address] & ~a_mask) | (a_data & a_mask);
     end else if (a_read === 1'b1 && a_write === 1'b0) begin
@@ -190,6 +199,9 @@ module cq_sram_2p_macro_model #(
     b_did_read    = b_read;
     b_did_address = b_address;
     write_word(b_write, b_address, b_data, b_mask);
+    if (b_read === 1'b1) begin
+      b_reads++;
+    end
     if (b_read === 1'b1 && b_write === 1'b1) begin
       b_dout <= (memory[b_address] & ~b_mask) | (b_data & b_mask);
     end else if (b_read === 1'b1 && b_write === 1'b0) begin

@@ -132,6 +132,7 @@ def main():
         "// sram_models.f  Simulation models of the two-port SRAM macros",
         RULE,
         "dv/sram/cq_sram_2p_macro_model.sv",
+        "dv/sram/cq_sram_2p_row_check.sv",
     ]
     listing += [f"dv/sram/{name}.sv" for name, _, _, _ in MACROS]
     (folder / "sram_models.f").write_text("\n".join(listing) + "\n")

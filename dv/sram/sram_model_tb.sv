@@ -134,6 +134,7 @@ module sram_model_tb;
   initial begin
     logic [Width-1:0] collided;
     logic [Width-1:0] previous;
+    longint unsigned  reads;
 
     idle();
     a_addr = '0;
@@ -161,6 +162,29 @@ module sram_model_tb;
     cycle();
     cycle();
     expect_data("held output", b_dout, 8'hc3);
+
+    // A port reads only with MEN and REN both high, and a port that does not
+    // read holds its output
+    reads = u_macro.u_model.b_reads;
+    b_ren  = 1'b1;
+    b_addr = 8'h12;
+    cycle();
+    idle();
+    b_men = 1'b1;
+    cycle();
+    idle();
+    expect_data("output without a read", b_dout, 8'hc3);
+    if (u_macro.u_model.b_reads != reads) begin
+      errors++;
+      $display("ERROR %0d reads counted without MEN and REN", u_macro.u_model.b_reads - reads);
+    end
+    read(8'h12);
+    cycle();
+    idle();
+    if (u_macro.u_model.b_reads != reads + 1) begin
+      errors++;
+      $display("ERROR %0d reads counted for one", u_macro.u_model.b_reads - reads);
+    end
 
     // Bit mask
     write(8'h12, 8'h0f, 8'h3c);

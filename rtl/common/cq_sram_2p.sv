@@ -3,10 +3,13 @@
 // =============================================================================
 
 module cq_sram_2p #(
-    parameter int WORDS = 64,
-    parameter int WIDTH = 64
+    parameter int WORDS     = 64,
+    parameter int WIDTH     = 64,
+    parameter bit NEXT_READ = 1'b0
 ) (
     input  logic                     clk,
+    input  logic                     next_read_enable,
+    input  logic [$clog2(WORDS)-1:0] next_read_address,
     input  logic                     read_enable,
     input  logic [$clog2(WORDS)-1:0] read_address,
     output logic [        WIDTH-1:0] read_data,
@@ -16,6 +19,9 @@ module cq_sram_2p #(
 );
 
   // A read and a write of the same address in one cycle return the old data.
+  // With NEXT_READ the caller presents each read on next_read_* in the cycle
+  // before it, which is what a RAM of several macro rows needs to enable the
+  // addressed row only. Without it next_read_* must be tied to zero.
 
   // Simulation selects the macro branch with CQ_SRAM_MACROS
 `ifdef SYNTHESIS
@@ -133,6 +139,29 @@ module cq_sram_2p #(
       assign read_row = '0;
     end
 
+    // Read row enables
+    logic [Rows-1:0] read_row_enable;
+
+    if (Rows > 1) begin : g_read_rows
+      logic [RowWidth-1:0] next_read_row;
+
+      if (!NEXT_READ) begin : g_next_read_missing
+        $fatal(1, "%m: %0d macro rows need the read one cycle ahead (NEXT_READ)", Rows);
+      end
+
+      assign next_read_row = next_read_address[AddressWidth-1:MacroAddressWidth];
+
+      // Only the addressed row reads. Its enable is decoded a cycle ahead so
+      // that B_MEN, like every other macro input, leaves a flop.
+      always_ff @(posedge clk) begin
+        for (int r = 0; r < Rows; r++) begin
+          read_row_enable[r] <= next_read_enable && (next_read_row == RowWidth'(r));
+        end
+      end
+    end else begin : g_read_single_row
+      assign read_row_enable = read_enable;
+    end
+
     // Port A writes and port B reads
     `define CQ_SRAM_2P_PORTS \
         .A_CLK (clk), \
@@ -144,7 +173,7 @@ module cq_sram_2p #(
         .A_DLY (1'b1), \
         .A_DOUT(), \
         .B_CLK (clk), \
-        .B_MEN (read_enable), \
+        .B_MEN (read_row_enable[r]), \
         .B_WEN (1'b0), \
         .B_REN (1'b1), \
         .B_ADDR(read_macro_address), \
@@ -180,9 +209,6 @@ module cq_sram_2p #(
         .B_BIST_BM  ({MacroWidth{1'b0}}) \
     );
 
-    // Every row of a deep RAM reads, and the output mux keeps the addressed
-    // one. A decoded read enable would put logic in front of the macros,
-    // because read_enable arrives from the caller in the cycle of the read.
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Columns; c++) begin : g_column
         case (Macro)
@@ -217,6 +243,16 @@ module cq_sram_2p #(
             `CQ_SRAM_2P_BIST_TILE(RM_IHPSG13_2P_1024x32_c2_bm_bist)
           end
         endcase
+
+`ifndef SYNTHESIS
+        // Watches the pins of the macro model itself
+        cq_sram_2p_row_check u_row_check (
+            .clk      (clk),
+            .addressed(read_enable && (read_row == RowWidth'(r))),
+            .b_men    (g_tile.u_macro.B_MEN),
+            .b_ren    (g_tile.u_macro.B_REN)
+        );
+`endif
       end
     end
 
@@ -238,6 +274,7 @@ module cq_sram_2p #(
 
     // Each tile output has its own register to end the macro clock-to-output
     // path at a flop. Depth tiling adds a Rows-to-1 mux behind these registers.
+    // A row that did not read holds its last word, which the mux never picks.
     always_ff @(posedge clk) begin
       if (read_enable) begin
         last_read_row <= read_row;
@@ -254,6 +291,26 @@ module cq_sram_2p #(
 
 `endif
   end
+
+`ifdef VERILATOR
+  // ===========================================================================
+  // Read ahead
+  // ===========================================================================
+
+  if (NEXT_READ) begin : g_next_read_check
+    next_read_enable_kept :
+    assert property (@(posedge clk) 1'b1 |=> read_enable == $past(next_read_enable))
+    else $error("read enable differs from the one presented a cycle ahead");
+
+    next_read_address_kept :
+    assert property (@(posedge clk) next_read_enable |=> read_address == $past(next_read_address))
+    else $error("read address differs from the one presented a cycle ahead");
+  end else begin : g_next_read_tied
+    next_read_tied :
+    assert property (@(posedge clk) !next_read_enable && next_read_address == '0)
+    else $error("next_read_* driven without NEXT_READ");
+  end
+`endif
 
   `undef CQ_SRAM_2P_MACROS
 

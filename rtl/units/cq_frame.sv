@@ -447,13 +447,15 @@ module cq_frame
       .WORDS(RoundWords),
       .WIDTH($bits(cq_round_t))
   ) u_rounds (
-      .clk          (clk),
-      .read_enable  (round_pending[0]),
-      .read_address (round_read_address),
-      .read_data    (round_read_data),
-      .write_enable (round_write_valid),
-      .write_address(round_write_address),
-      .write_data   (round_write_data)
+      .clk              (clk),
+      .next_read_enable (1'b0),
+      .next_read_address('0),
+      .read_enable      (round_pending[0]),
+      .read_address     (round_read_address),
+      .read_data        (round_read_data),
+      .write_enable     (round_write_valid),
+      .write_address    (round_write_address),
+      .write_data       (round_write_data)
   );
 
   cq_fifo #(

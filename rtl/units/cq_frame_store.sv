@@ -138,13 +138,15 @@ module cq_frame_store
       .WORDS(WORDS),
       .WIDTH(BEAT_W)
   ) u_ram (
-      .clk          (clk),
-      .read_enable  (request.valid),
-      .read_address (request.address),
-      .read_data    (ram_data),
-      .write_enable (write_now.valid),
-      .write_address(write_now.address),
-      .write_data   (write_now.data)
+      .clk              (clk),
+      .next_read_enable (1'b0),
+      .next_read_address('0),
+      .read_enable      (request.valid),
+      .read_address     (request.address),
+      .read_data        (ram_data),
+      .write_enable     (write_now.valid),
+      .write_address    (write_now.address),
+      .write_data       (write_now.data)
   );
 
 endmodule

@@ -42,6 +42,7 @@ module cq_grow_queue #(
   count_t                          stored;
   address_t                        read_pointer;
   logic                            read_issue;
+  logic                            read_valid_next;
   logic                            read_valid_q;
   address_t                        read_address_q;
   logic                            read_stage1_q;
@@ -106,7 +107,6 @@ module cq_grow_queue #(
     if (!live_n) begin
       stored        <= '0;
       read_pointer  <= '0;
-      read_valid_q  <= 1'b0;
       read_stage1_q <= 1'b0;
       read_stage2_q <= 1'b0;
     end else begin
@@ -118,29 +118,35 @@ module cq_grow_queue #(
       if (read_issue) begin
         read_pointer <= (read_pointer == LastAddress) ? '0 : read_pointer + 1'b1;
       end
-      read_valid_q  <= read_issue;
       read_stage1_q <= read_valid_q;
       read_stage2_q <= read_stage1_q;
     end
   end
 
+  // The reset is part of the read that the RAM takes a cycle ahead
+  assign read_valid_next = live_n && read_issue;
+
   always_ff @(posedge clk) begin
+    read_valid_q <= read_valid_next;
     if (read_issue) begin
       read_address_q <= read_pointer;
     end
   end
 
   cq_sram_2p #(
-      .WORDS(DEPTH),
-      .WIDTH(WIDTH)
+      .WORDS    (DEPTH),
+      .WIDTH    (WIDTH),
+      .NEXT_READ(1'b1)
   ) u_storage (
-      .clk          (clk),
-      .read_enable  (read_valid_q),
-      .read_address (read_address_q),
-      .read_data    (read_data),
-      .write_enable (write_valid_q),
-      .write_address(write_address_q),
-      .write_data   (write_data_q)
+      .clk              (clk),
+      .next_read_enable (read_valid_next),
+      .next_read_address(read_pointer),
+      .read_enable      (read_valid_q),
+      .read_address     (read_address_q),
+      .read_data        (read_data),
+      .write_enable     (write_valid_q),
+      .write_address    (write_address_q),
+      .write_data       (write_data_q)
   );
 
   // ===========================================================================

@@ -359,17 +359,21 @@ module cq_grow_support
     // -------------------------------------------------------------------------
     // RAM
     // -------------------------------------------------------------------------
+    // The RAM takes each read a cycle ahead as well, the reset included
     cq_sram_2p #(
-        .WORDS(Words),
-        .WIDTH(EntryWidth)
+        .WORDS    (Words),
+        .WIDTH    (EntryWidth),
+        .NEXT_READ(1'b1)
     ) u_bank (
-        .clk          (clk),
-        .read_enable  (stage0.valid),
-        .read_address (stage0.word[AddressWidth-1:0]),
-        .read_data    (read_data),
-        .write_enable (write_q.valid),
-        .write_address(write_q.word[AddressWidth-1:0]),
-        .write_data   (write_q.data)
+        .clk              (clk),
+        .next_read_enable (rst_n && stage_next.valid),
+        .next_read_address(stage_next.word[AddressWidth-1:0]),
+        .read_enable      (stage0.valid),
+        .read_address     (stage0.word[AddressWidth-1:0]),
+        .read_data        (read_data),
+        .write_enable     (write_q.valid),
+        .write_address    (write_q.word[AddressWidth-1:0]),
+        .write_data       (write_q.data)
     );
 
     // -------------------------------------------------------------------------

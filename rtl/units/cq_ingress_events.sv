@@ -196,13 +196,15 @@ module cq_ingress_events
       .WORDS(PoolWords),
       .WIDTH(BEAT_W)
   ) u_pool (
-      .clk          (clk),
-      .read_enable  (read_enable),
-      .read_address (pool_read_address),
-      .read_data    (read_data),
-      .write_enable (pool_write_enable),
-      .write_address(pool_write_address),
-      .write_data   (pool_write_data)
+      .clk              (clk),
+      .next_read_enable (1'b0),
+      .next_read_address('0),
+      .read_enable      (read_enable),
+      .read_address     (pool_read_address),
+      .read_data        (read_data),
+      .write_enable     (pool_write_enable),
+      .write_address    (pool_write_address),
+      .write_data       (pool_write_data)
   );
 
 endmodule

@@ -193,13 +193,15 @@ module cq_ingress_queue
       .WORDS(DESC_DEPTH),
       .WIDTH(DescW)
   ) u_descriptors (
-      .clk          (clk),
-      .read_enable  (read_issue),
-      .read_address (read_pointer),
-      .read_data    (read_word),
-      .write_enable (push_valid),
-      .write_address(write_pointer),
-      .write_data   (push_data)
+      .clk              (clk),
+      .next_read_enable (1'b0),
+      .next_read_address('0),
+      .read_enable      (read_issue),
+      .read_address     (read_pointer),
+      .read_data        (read_word),
+      .write_enable     (push_valid),
+      .write_address    (write_pointer),
+      .write_data       (push_data)
   );
 
   // ===========================================================================

@@ -110,16 +110,20 @@ module cq_peel_marks
   // Memories
   // ===========================================================================
 
+  logic       [MarkBanks-1:0] visited_read_next;
+  mark_word_t                 visited_read_word_next;
   logic       [MarkBanks-1:0] visited_read_q;
   mark_word_t                 visited_read_word_q;
   mark_bank_t                 visited_read_bank_q;
-  mark_bank_t                 visited_bank_q       [SRAM_LATENCY];
-  gen_t                       visited_data         [   MarkBanks];
+  mark_bank_t                 visited_bank_q         [SRAM_LATENCY];
+  gen_t                       visited_data           [   MarkBanks];
   logic       [MarkBanks-1:0] visited_match;
   logic       [MarkBanks-1:0] visited_write_q;
   mark_word_t                 visited_write_word_q;
   gen_t                       visited_write_data_q;
 
+  logic                       visit_read_next;
+  index_t                     visit_read_addr_next;
   logic                       visit_read_q;
   index_t                     visit_read_addr_q;
   logic                       visit_write_q;
@@ -129,32 +133,38 @@ module cq_peel_marks
   // Marks interleaved by the low bits of the vertex index
   for (genvar bank = 0; bank < MarkBanks; bank++) begin : g_visited
     cq_sram_2p #(
-        .WORDS(MarkWords),
-        .WIDTH(GenWidth)
+        .WORDS    (MarkWords),
+        .WIDTH    (GenWidth),
+        .NEXT_READ(1'b1)
     ) u_visited (
-        .clk          (clk),
-        .read_enable  (visited_read_q[bank]),
-        .read_address (visited_read_word_q),
-        .read_data    (visited_data[bank]),
-        .write_enable (visited_write_q[bank]),
-        .write_address(visited_write_word_q),
-        .write_data   (visited_write_data_q)
+        .clk              (clk),
+        .next_read_enable (visited_read_next[bank]),
+        .next_read_address(visited_read_word_next),
+        .read_enable      (visited_read_q[bank]),
+        .read_address     (visited_read_word_q),
+        .read_data        (visited_data[bank]),
+        .write_enable     (visited_write_q[bank]),
+        .write_address    (visited_write_word_q),
+        .write_data       (visited_write_data_q)
     );
 
     assign visited_match[bank] = (visited_data[bank] == gen);
   end
 
   cq_sram_2p #(
-      .WORDS(VERTEX_MAX),
-      .WIDTH($bits(cq_visit_t))
+      .WORDS    (VERTEX_MAX),
+      .WIDTH    ($bits(cq_visit_t)),
+      .NEXT_READ(1'b1)
   ) u_visit (
-      .clk          (clk),
-      .read_enable  (visit_read_q),
-      .read_address (visit_read_addr_q),
-      .read_data    (visit_data),
-      .write_enable (visit_write_q),
-      .write_address(visit_write_addr_q),
-      .write_data   (visit_write_data_q)
+      .clk              (clk),
+      .next_read_enable (visit_read_next),
+      .next_read_address(visit_read_addr_next),
+      .read_enable      (visit_read_q),
+      .read_address     (visit_read_addr_q),
+      .read_data        (visit_data),
+      .write_enable     (visit_write_q),
+      .write_address    (visit_write_addr_q),
+      .write_data       (visit_write_data_q)
   );
 
   always_ff @(posedge clk) begin
@@ -175,29 +185,34 @@ module cq_peel_marks
   logic   [MarkBanks-1:0] visited_read_banks;
   logic   [MarkBanks-1:0] visited_write_banks;
 
-  assign visited_read_index  = check_valid ? check_addr : token_addr;
-  assign visited_write_index = start_valid ? start_addr : append_addr;
-  assign visited_read_banks  = MarkBanks'(1) << visited_read_index[MarkBankWidth-1:0];
-  assign visited_write_banks = MarkBanks'(1) << visited_write_index[MarkBankWidth-1:0];
+  assign visited_read_index     = check_valid ? check_addr : token_addr;
+  assign visited_write_index    = start_valid ? start_addr : append_addr;
+  assign visited_read_banks     = MarkBanks'(1) << visited_read_index[MarkBankWidth-1:0];
+  assign visited_write_banks    = MarkBanks'(1) << visited_write_index[MarkBankWidth-1:0];
+
+  // The RAMs take each read a cycle ahead as well, so the reset is part of
+  // the next read
+  assign visited_read_next      = (rst_n && (check_valid || token_issue)) ? visited_read_banks : '0;
+  assign visited_read_word_next = mark_word(visited_read_index);
+  assign visit_read_next        = rst_n && (expand_issue || reverse_read);
+  assign visit_read_addr_next   = reverse_read ? reverse_index : expand_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      visited_read_q  <= '0;
       visited_write_q <= '0;
-      visit_read_q    <= 1'b0;
       visit_write_q   <= 1'b0;
     end else begin
-      visited_read_q  <= (check_valid || token_issue) ? visited_read_banks : '0;
       visited_write_q <= scrub_write ? '1 : (start_valid || append) ? visited_write_banks : '0;
-      visit_read_q    <= expand_issue || reverse_read;
       visit_write_q   <= visit_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    visited_read_word_q  <= mark_word(visited_read_index);
+    visited_read_q       <= visited_read_next;
+    visited_read_word_q  <= visited_read_word_next;
     visited_read_bank_q  <= visited_read_index[MarkBankWidth-1:0];
-    visit_read_addr_q    <= reverse_read ? reverse_index : expand_addr;
+    visit_read_q         <= visit_read_next;
+    visit_read_addr_q    <= visit_read_addr_next;
 
     visited_write_data_q <= gen;
     if (start_valid || append) begin

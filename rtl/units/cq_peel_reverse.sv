@@ -202,6 +202,7 @@ module cq_peel_reverse
   // are flushed in falling visit order, so a word is written once per tree
   // from the combining register. Words not written for the current tree read
   // as zero, as their valid bits are cleared when a tree ends.
+  logic                            toggle_read_next;
   logic                            toggle_read_q;
   word_t                           toggle_read_addr_q;
   bits_t                           toggle_data;
@@ -213,27 +214,26 @@ module cq_peel_reverse
   toggle_word_t [ RecentDepth-1:0] recent_q;
 
   cq_sram_2p #(
-      .WORDS(TOGGLE_WORDS),
-      .WIDTH(TOGGLE_W)
+      .WORDS    (TOGGLE_WORDS),
+      .WIDTH    (TOGGLE_W),
+      .NEXT_READ(1'b1)
   ) u_toggle (
-      .clk          (clk),
-      .read_enable  (toggle_read_q),
-      .read_address (toggle_read_addr_q),
-      .read_data    (toggle_data),
-      .write_enable (toggle_write_q),
-      .write_address(toggle_write_addr_q),
-      .write_data   (toggle_write_data_q)
+      .clk              (clk),
+      .next_read_enable (toggle_read_next),
+      .next_read_address(word_of(next_index)),
+      .read_enable      (toggle_read_q),
+      .read_address     (toggle_read_addr_q),
+      .read_data        (toggle_data),
+      .write_enable     (toggle_write_q),
+      .write_address    (toggle_write_addr_q),
+      .write_data       (toggle_write_data_q)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      toggle_read_q <= 1'b0;
-    end else begin
-      toggle_read_q <= issue;
-    end
-  end
+  // The reset is part of the read that the RAM takes a cycle ahead
+  assign toggle_read_next = rst_n && issue;
 
   always_ff @(posedge clk) begin
+    toggle_read_q      <= toggle_read_next;
     toggle_read_addr_q <= word_of(next_index);
   end
 

@@ -248,13 +248,15 @@ module cq_uf_bank
       .WORDS(UF_BANK_WORDS),
       .WIDTH(UF_DATA_W)
   ) u_ram (
-      .clk          (clk),
-      .read_enable  (ram_read_enable),
-      .read_address (ram_read_word),
-      .read_data    (ram_read_data),
-      .write_enable (ram_write_enable),
-      .write_address(ram_write_word),
-      .write_data   (ram_write_data)
+      .clk              (clk),
+      .next_read_enable (1'b0),
+      .next_read_address('0),
+      .read_enable      (ram_read_enable),
+      .read_address     (ram_read_word),
+      .read_data        (ram_read_data),
+      .write_enable     (ram_write_enable),
+      .write_address    (ram_write_word),
+      .write_data       (ram_write_data)
   );
 
 endmodule

@@ -464,13 +464,15 @@ module cq_window
         .WORDS(LAYER_MAX),
         .WIDTH(STAB_MAX)
     ) u_ring (
-        .clk          (clk),
-        .read_enable  (ring_read[g]),
-        .read_address (RingAddressW'(ring_read_slice[g])),
-        .read_data    (ring_data[g]),
-        .write_enable (ring_write[g]),
-        .write_address(RingAddressW'(write_slice)),
-        .write_data   (write_data)
+        .clk              (clk),
+        .next_read_enable (1'b0),
+        .next_read_address('0),
+        .read_enable      (ring_read[g]),
+        .read_address     (RingAddressW'(ring_read_slice[g])),
+        .read_data        (ring_data[g]),
+        .write_enable     (ring_write[g]),
+        .write_address    (RingAddressW'(write_slice)),
+        .write_data       (write_data)
     );
 
     cq_window_stream #(

@@ -21,6 +21,19 @@ module sram_2p_bench #(
   localparam cq_sram_pkg::cq_sram_macro_e Macro = cq_sram_pkg::pick_macro(2, WORDS, WIDTH);
   localparam int MacroWords = UsesMacros ? cq_sram_pkg::macro_info(Macro).words : WORDS;
   localparam int Rows = cq_sram_pkg::ceil_div(WORDS, MacroWords);
+  localparam int Columns = cq_sram_pkg::ceil_div(WIDTH, cq_sram_pkg::macro_info(Macro).width);
+`ifdef CQ_SRAM_MACROS
+  localparam bit CountsReads = UsesMacros;
+`else
+  localparam bit CountsReads = 1'b0;
+`endif
+
+  // Requests are decided a cycle ahead, as NEXT_READ asks of a caller
+  logic                    next_read_enable;
+  logic [AddressWidth-1:0] next_read_address;
+  logic                    next_write_enable;
+  logic [AddressWidth-1:0] next_write_address;
+  logic [       WIDTH-1:0] next_write_data;
 
   logic                    read_enable;
   logic [AddressWidth-1:0] read_address;
@@ -30,17 +43,53 @@ module sram_2p_bench #(
   logic [       WIDTH-1:0] write_data;
 
   cq_sram_2p #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS    (WORDS),
+      .WIDTH    (WIDTH),
+      .NEXT_READ(1'b1)
   ) u_dut (
-      .clk          (clk),
-      .read_enable  (read_enable),
-      .read_address (read_address),
-      .read_data    (read_data),
-      .write_enable (write_enable),
-      .write_address(write_address),
-      .write_data   (write_data)
+      .clk              (clk),
+      .next_read_enable (next_read_enable),
+      .next_read_address(next_read_address),
+      .read_enable      (read_enable),
+      .read_address     (read_address),
+      .read_data        (read_data),
+      .write_enable     (write_enable),
+      .write_address    (write_address),
+      .write_data       (write_data)
   );
+
+  // ===========================================================================
+  // Macro reads
+  // ===========================================================================
+
+  // Port B reads of every macro model, summed. A request must read exactly
+  // the macros of one row.
+  longint unsigned macro_reads;
+
+`ifdef CQ_SRAM_MACROS
+  if (CountsReads) begin : g_count
+    longint unsigned tile_reads[Rows][Columns];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        assign tile_reads[r][c] = u_dut.g_macros.g_row[r].g_column[c].g_tile.u_macro.u_model.b_reads;
+      end
+    end
+
+    always_comb begin
+      macro_reads = 0;
+      for (int r = 0; r < Rows; r++) begin
+        for (int c = 0; c < Columns; c++) begin
+          macro_reads += tile_reads[r][c];
+        end
+      end
+    end
+  end else begin : g_no_count
+    assign macro_reads = 0;
+  end
+`else
+  assign macro_reads = 0;
+`endif
 
   // ===========================================================================
   // Stimulus helpers
@@ -82,6 +131,8 @@ module sram_2p_bench #(
   int                      collisions;
   int                      after_write;
   int                      row_crossings;
+  longint unsigned         requests;
+  longint unsigned         first_macro_reads;
   bit                      last_read_valid;
   int                      last_read_row;
   bit                      last_write_valid;
@@ -94,6 +145,8 @@ module sram_2p_bench #(
     collisions         = 0;
     after_write        = 0;
     row_crossings      = 0;
+    requests           = 0;
+    first_macro_reads  = 0;
     last_read_valid    = 1'b0;
     last_read_row      = 0;
     last_write_valid   = 1'b0;
@@ -106,6 +159,11 @@ module sram_2p_bench #(
     write_enable       = 1'b0;
     write_address      = '0;
     write_data         = '0;
+    next_read_enable   = 1'b0;
+    next_read_address  = '0;
+    next_write_enable  = 1'b0;
+    next_write_address = '0;
+    next_write_data    = '0;
     hot_base           = 0;
     for (int index = 0; index < WORDS; index++) begin
       known[index] = 1'b0;
@@ -116,7 +174,7 @@ module sram_2p_bench #(
   end
 
   always @(posedge clk) begin
-    logic [AddressWidth-1:0] next_write_address;
+    logic [AddressWidth-1:0] chosen_write_address;
 
     if (!done) begin
       if (expect_valid[ReadLatency-1]) begin
@@ -143,6 +201,15 @@ module sram_2p_bench #(
       end
       if (read_enable && last_read_valid && int'(read_address) / MacroWords != last_read_row) begin
         row_crossings++;
+      end
+
+      // No macro reads at the second edge, so the count taken there leaves
+      // out the reads of the random row enables at the first
+      if (cycle == 1) begin
+        first_macro_reads = macro_reads;
+      end
+      if (read_enable) begin
+        requests++;
       end
       last_read_valid    = read_enable;
       last_read_row      = int'(read_address) / MacroWords;
@@ -174,35 +241,49 @@ module sram_2p_bench #(
       if (cycle % 64 == 0) begin
         hot_base = $urandom_range(WORDS - 1, 0);
       end
+      read_enable   <= next_read_enable;
+      read_address  <= next_read_address;
+      write_enable  <= next_write_enable;
+      write_address <= next_write_address;
+      write_data    <= next_write_data;
       if (cycle < CYCLES) begin
-        next_write_address = random_address();
-        write_enable  <= ($urandom_range(99, 0) < write_percent);
-        write_address <= next_write_address;
-        write_data    <= random_word();
-        read_enable   <= ($urandom_range(99, 0) < read_percent);
+        chosen_write_address = random_address();
+        next_write_enable  <= ($urandom_range(99, 0) < write_percent);
+        next_write_address <= chosen_write_address;
+        next_write_data    <= random_word();
+        next_read_enable   <= ($urandom_range(99, 0) < read_percent);
         // Stride phases read back to back across macro rows
         if ($urandom_range(99, 0) < collision_percent) begin
-          read_address <= next_write_address;
+          next_read_address <= chosen_write_address;
         end else if (stride_phase) begin
-          read_address <= AddressWidth'((int'(read_address) + stride) % WORDS);
+          next_read_address <= AddressWidth'((int'(next_read_address) + stride) % WORDS);
         end else begin
-          read_address <= random_address();
+          next_read_address <= random_address();
         end
       end else begin
-        read_enable  <= 1'b0;
-        write_enable <= 1'b0;
+        next_read_enable  <= 1'b0;
+        next_write_enable <= 1'b0;
       end
 
       cycle++;
-      if (cycle == CYCLES + ReadLatency + 1) begin
+      if (cycle == CYCLES + ReadLatency + 2) begin
         // A bench that never met a case it exists for fails
         if (collisions == 0 || after_write == 0 || (Rows > 1 && row_crossings == 0)) begin
           errors++;
           $error("cq_sram_2p %0dx%0d: a traffic case was never met", WORDS, WIDTH);
         end
+        if (CountsReads && macro_reads - first_macro_reads != requests * longint'(Columns)) begin
+          errors++;
+          $error("cq_sram_2p %0dx%0d: %0d macro reads for %0d requests of %0d macros", WORDS,
+                 WIDTH, macro_reads - first_macro_reads, requests, Columns);
+        end
         done <= 1'b1;
         $display("cq_sram_2p %0dx%0d (%0s, %0d rows): %0d reads checked, %0d errors", WORDS, WIDTH,
                  UsesMacros ? "macros" : "flops", Rows, checked, errors);
+        if (CountsReads) begin
+          $display("cq_sram_2p %0dx%0d: %0d macro reads for %0d requests", WORDS, WIDTH,
+                   macro_reads - first_macro_reads, requests);
+        end
         $display(
             "cq_sram_2p %0dx%0d: %0d reads beside a write of the same address, %0d just after one, %0d back to back across rows",
             WORDS, WIDTH, collisions, after_write, row_crossings);
