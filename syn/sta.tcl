@@ -9,49 +9,110 @@ load_design 1_synth.odb 1_synth.sdc
 # Input to output paths
 # =============================================================================
 
-# Every port path must pass a register. They are searched before rst_n is
-# cut below, so that a reset gating an output is found as well. The clock
-# port is left out because it would start every register path.
-set port_limit 10000
-set port_ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
-                 -unconstrained -path_delay max -sort_by_slack -unique_paths_to_endpoint \
-                 -group_path_count $port_limit -endpoint_path_count $port_limit]
-set port_count [llength $port_ends]
-set port_text  "$port_count"
-if {$port_count >= $port_limit} {
-  set port_text "at least $port_count"
+# Every port path must pass a register, except the three paths from rst_n to
+# the ports that it gates so that no transfer completes in reset (interface
+# section 9). syn/constraint.sdc bounds those three and gives the reason.
+# The paths are searched before rst_n is cut below, so that a reset gating
+# any other output is found as well. The clock port is left out because it
+# would start every register path.
+set port_limit  10000
+set reset_port  rst_n
+set reset_gated {s_axis_tready m_axis_tvalid pready}
+
+set other_inputs {}
+foreach input [all_inputs -no_clocks] {
+  if {[get_full_name $input] ne $reset_port} {
+    lappend other_inputs $input
+  }
+}
+set gated_outputs {}
+set other_outputs {}
+foreach output [all_outputs] {
+  if {[lsearch -exact $reset_gated [get_full_name $output]] >= 0} {
+    lappend gated_outputs $output
+  } else {
+    lappend other_outputs $output
+  }
 }
 
-# Port pairs are counted one input at a time, because the path list above
-# is cut at the limit. This only runs when the check already fails.
+# Path ends from some inputs to some outputs, at most port_limit of them
+proc port_path_ends {inputs outputs} {
+  global port_limit
+  if {[llength $inputs] == 0 || [llength $outputs] == 0} {
+    return {}
+  }
+  return [find_timing_paths -from $inputs -to $outputs -unconstrained -path_delay max \
+            -sort_by_slack -unique_paths_to_endpoint -group_path_count $port_limit \
+            -endpoint_path_count $port_limit]
+}
+
+# Forbidden: any other input to any output, and rst_n to any other output
+set other_count [llength [port_path_ends $other_inputs [all_outputs]]]
+set reset_other_count [llength [port_path_ends [get_ports $reset_port] $other_outputs]]
+set port_count [expr {$other_count + $reset_other_count}]
+set port_text  "$port_count"
+if {$other_count >= $port_limit || $reset_other_count >= $port_limit} {
+  set port_text "at least $port_count"
+}
+set allowed_count [llength [port_path_ends [get_ports $reset_port] $gated_outputs]]
+
+# Port pairs are counted one input at a time, because the path lists above
+# are cut at the limit. This runs for rst_n always and for the other inputs
+# only when the check already fails.
 set port_pairs {}
-if {$port_count > 0} {
-  set outputs [all_outputs]
-  foreach input [all_inputs -no_clocks] {
-    foreach path_end [find_timing_paths -from $input -to $outputs -unconstrained \
-                        -path_delay max -group_path_count [llength $outputs] \
-                        -endpoint_path_count 1] {
-      lappend port_pairs "[get_full_name $input] [get_full_name [$path_end pin]]"
+set allowed_pairs {}
+set outputs [all_outputs]
+foreach input [all_inputs -no_clocks] {
+  set input_name [get_full_name $input]
+  if {$input_name ne $reset_port && $port_count == 0} {
+    continue
+  }
+  foreach path_end [find_timing_paths -from $input -to $outputs -unconstrained \
+                      -path_delay max -group_path_count [llength $outputs] \
+                      -endpoint_path_count 1] {
+    set output_name [get_full_name [$path_end pin]]
+    if {$input_name eq $reset_port && [lsearch -exact $reset_gated $output_name] >= 0} {
+      lappend allowed_pairs "$input_name $output_name"
+    } else {
+      lappend port_pairs "$input_name $output_name"
     }
   }
 }
 
 set port_file $::env(REPORTS_DIR)/sta_ports.txt
 set ports     [open $port_file w]
-puts $ports "$port_text input to output paths over [llength $port_pairs] port pairs"
+puts $ports "$port_text input to output paths over [llength $port_pairs] port pairs,\
+             besides the allowed ones"
 foreach pair [lsort -dictionary $port_pairs] {
+  puts $ports $pair
+}
+puts $ports ""
+puts $ports "$allowed_count allowed paths from $reset_port to the ports it gates over\
+             [llength $allowed_pairs] port pairs"
+foreach pair [lsort -dictionary $allowed_pairs] {
   puts $ports $pair
 }
 close $ports
 if {$port_count > 0} {
-  report_checks -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
+  report_checks -from $other_inputs -to [all_outputs] -unconstrained \
     -path_delay max -fields {fanout} -digits 3 -group_path_count 20 >> $port_file
+  if {[llength $other_outputs] > 0} {
+    report_checks -from [get_ports $reset_port] -to $other_outputs -unconstrained \
+      -path_delay max -fields {fanout} -digits 3 -group_path_count 20 >> $port_file
+  }
 }
 
 # The synchronous reset reaches every control flop through one net that is
 # buffered only at placement. Its unbuffered load gives a slew no real tree
-# has, so the port is left out of timing here and timed after placement.
-set_false_path -from [get_ports rst_n]
+# has, so its paths into registers and macros are left out of timing here
+# and timed after placement. Its paths to the ports it gates stay timed
+# with the bound of syn/constraint.sdc.
+set reset_macros [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set_false_path -from [get_ports $reset_port] -to [all_registers -data_pins]
+if {[llength $reset_macros] > 0} {
+  set_false_path -from [get_ports $reset_port] \
+    -to [get_pins -of_objects $reset_macros -filter "direction == input"]
+}
 
 set report_dir  $::env(REPORTS_DIR)
 set scenes      {slow fast}
@@ -400,7 +461,8 @@ foreach scene $scenes {
   puts $summary "Hold, $scene corner: $hold_at_macros($scene) of the $hold_failing($scene)\
                  failing endpoints are SRAM macro inputs."
 }
-puts $summary "Paths from an input port to an output port: $port_text."
+puts $summary "Paths from an input port to an output port: $port_text, besides\
+               $allowed_count allowed from $reset_port to the ports it gates."
 puts $summary "Cells: $synthesized_cells as synthesized, $unbuffered_cells without\
                synthesis buffers, $buffered_cells after fanout buffering."
 puts $summary [format "Area after fanout buffering: %.0f um2 of standard cells,\

@@ -77,16 +77,19 @@ void Harness::reset(int cycles) {
   while (in_reset()) step();
 }
 
-// The ports leave flops, so they are low in every cycle that follows a clock
-// edge with rst_n low, and not yet in the first cycle of reset.
-void Harness::check_reset_levels() {
-  if (!after_reset_edge_) return;
+// s_axis_tready, m_axis_tvalid and pready are gated with rst_n, so they are
+// low in every cycle with rst_n low, the first included, and in every cycle
+// that follows a clock edge with rst_n low. irq leaves a flop and is low in
+// every cycle that follows such an edge.
+void Harness::check_reset_levels(bool resetting) {
   std::string wrong;
-  if (top_->s_axis_tready) wrong += " s_axis_tready";
-  if (top_->m_axis_tvalid) wrong += " m_axis_tvalid";
-  if (top_->pready) wrong += " pready";
-  if (top_->irq) wrong += " irq";
-  if (!wrong.empty()) fail("high after a reset edge:" + wrong);
+  if (resetting || after_reset_edge_) {
+    if (top_->s_axis_tready) wrong += " s_axis_tready";
+    if (top_->m_axis_tvalid) wrong += " m_axis_tvalid";
+    if (top_->pready) wrong += " pready";
+  }
+  if (after_reset_edge_ && top_->irq) wrong += " irq";
+  if (!wrong.empty()) fail(std::string(after_reset_edge_ ? "high after a reset edge:" : "high in reset:") + wrong);
 }
 
 void Harness::step() {
@@ -143,7 +146,7 @@ void Harness::step() {
     return;
   }
 
-  check_reset_levels();
+  check_reset_levels(resetting);
   if (!resetting && cycle_ > last_reset_cycle_) {
     const int irq_expected = model.irq_expected(cycle_);
     if (irq_expected >= 0 && top_->irq != irq_expected)
@@ -160,7 +163,7 @@ void Harness::step() {
   source.sample(cycle_, source_pins.valid && top_->s_axis_tready);
   apb.sample(cycle_, top_->pready, top_->prdata, top_->pslverr);
   sink.sample(cycle_, top_->m_axis_tvalid, top_->m_axis_tdata, top_->m_axis_tlast);
-  // TVALID may still be high in the first cycle of reset and fall after it
+  // A record cut off by reset is dropped by the sink
   if (resetting) sink.flush();
   if (!errors_.empty()) fail(errors_.front());
   dispatch();

@@ -129,7 +129,7 @@ class Harness {
   void note(const std::string& message);
 
  private:
-  void check_reset_levels();
+  void check_reset_levels(bool resetting);
   void dispatch();
   std::string decode_context(const std::string& failure) const;
   void clear_events();

@@ -64,9 +64,15 @@ module cq_cfg_check
   assert property (pready |=> !pready)
   else $error("pready high for more than one cycle");
 
+  // pready is gated with rst_n, so no transfer completes in any cycle of
+  // reset, the first included. The response flops clear one cycle later.
   no_access_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !pready && !pslverr && prdata == '0)
+  assert property (disable iff (1'b0) !rst_n |-> !pready)
   else $error("transfer completed while in reset");
+
+  response_clear_after_reset_edge :
+  assert property (disable iff (1'b0) !rst_n |=> !pslverr && prdata == '0)
+  else $error("response left after a reset edge");
 
   error_only_with_ready :
   assert property (pslverr |-> pready)

@@ -59,8 +59,10 @@ module cq_egress_check
   // ===========================================================================
   // Output stream
   // ===========================================================================
+  // TVALID is gated with rst_n, so it is low in every cycle of reset, the
+  // first included. TLAST leaves a flop and clears one cycle later.
   tvalid_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axis_tvalid)
+  assert property (disable iff (1'b0) !rst_n |-> !m_axis_tvalid)
   else $error("m_axis_tvalid high in reset");
 
   tlast_low_in_reset :

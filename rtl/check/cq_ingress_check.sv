@@ -87,9 +87,15 @@ module cq_ingress_check
   // ===========================================================================
   // Round stream
   // ===========================================================================
+  // TREADY is gated with rst_n, so it is low in every cycle of reset, the
+  // first included, and its flop keeps it low in the first cycle after reset
   tready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !s_axis_tready)
+  assert property (disable iff (1'b0) !rst_n |-> !s_axis_tready)
   else $error("s_axis_tready high in reset");
+
+  tready_low_after_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !s_axis_tready)
+  else $error("s_axis_tready high in the first cycle after reset");
 
   tready_means_room :
   assert property (s_axis_tready |-> occupancy < OCCUPANCY_W'(DESC_DEPTH))

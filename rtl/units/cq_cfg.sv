@@ -412,7 +412,11 @@ module cq_cfg
     end
   end
 
-  assign pready  = ready_q;
+  // pready is gated with rst_n, so no transfer completes in the first cycle
+  // of reset. A transfer cut off there acts again after reset. The path from
+  // rst_n to the port is one of three that syn/constraint.sdc allows.
+  // prdata and pslverr keep their flops and are sampled only with pready.
+  assign pready  = ready_q && rst_n;
   assign prdata  = prdata_q;
   assign pslverr = pslverr_q;
 

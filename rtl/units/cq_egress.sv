@@ -153,8 +153,10 @@ module cq_egress
     end
   end
 
-  // TVALID falls in the cycle after the reset edge, which cuts off a record
-  assign m_axis_tvalid = out_valid_q;
+  // TVALID is gated with rst_n, so it is low from the first cycle of reset,
+  // which cuts off a record. The path from rst_n to the port is one of three
+  // that syn/constraint.sdc allows.
+  assign m_axis_tvalid = out_valid_q && rst_n;
   assign m_axis_tdata  = out_data_q;
   assign m_axis_tlast  = out_last_q;
   assign out_fire      = m_axis_tvalid && m_axis_tready;

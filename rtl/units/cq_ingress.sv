@@ -58,7 +58,10 @@ module cq_ingress
   logic                  last_fire;
   logic                  length_ok;
 
-  assign s_axis_tready = ready_q;
+  // The ready flop follows rst_n one cycle late, so the port is also gated
+  // with rst_n and takes no beat in the first cycle of reset either. The path
+  // from rst_n to the port is one of three that syn/constraint.sdc allows.
+  assign s_axis_tready = ready_q && rst_n;
   assign beat_fire     = s_axis_tvalid && s_axis_tready;
   assign first_fire    = beat_fire && (beat_count == '0);
   assign last_fire     = beat_fire && s_axis_tlast;
