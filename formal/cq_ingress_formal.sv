@@ -152,7 +152,7 @@ module cq_ingress_formal
   logic               queued_first;
 
   assign queued        = u_ingress.u_queue.push_valid;
-  assign queued_desc   = u_ingress.u_queue.push_data;
+  assign queued_desc   = cq_desc_t'(u_ingress.u_queue.push_data[$bits(cq_desc_t)-1:0]);
   assign queued_switch = (queued_desc.epoch != queued_epoch) || (queued_desc.bank != queued_bank);
   assign queued_first  = queued_desc.flags[STATUS_TRANSITION] || queued_desc.hole;
 

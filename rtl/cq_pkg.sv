@@ -73,6 +73,10 @@ package cq_pkg;
   localparam int POOL_DEPTH = 64;
   localparam int POOL_W = $clog2(POOL_DEPTH);
   localparam int DESC_DEPTH = 80;
+  // Words of the descriptor RAM: DESC_DEPTH descriptors and the pieces of
+  // dropped runs split at window tops. 256 words fill the macros that 80
+  // already take.
+  localparam int DESC_WORDS = 256;
   localparam int HOLE_COUNT_W = 16;
   localparam int GAP_LIMIT = 64;
   localparam int STAMP_W = 32;

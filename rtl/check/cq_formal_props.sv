@@ -249,7 +249,7 @@ bind cq_top cq_formal_props u_formal_props (
     .activate     (arm_if.activate),
     .accept       (arm_if.accept),
     .queue_push   (u_ingress.u_queue.push_valid),
-    .queue_desc   (u_ingress.u_queue.push_data),
+    .queue_desc   (u_ingress.u_queue.push_data[$bits(cq_pkg::cq_desc_t)-1:0]),
     .desc_valid   (desc_if.valid),
     .desc_ready   (desc_if.ready),
     .desc         (desc_if.desc),

@@ -8,6 +8,7 @@ module cq_ingress_check
     parameter int BEAT_COUNT_W     = 3,
     parameter int POOL_COUNT_W     = 7,
     parameter int OCCUPANCY_W      = 7,
+    parameter int WORD_COUNT_W     = 9,
     parameter int PREFETCH_DEPTH   = 4,
     parameter int PREFETCH_COUNT_W = 3,
     parameter int INFLIGHT_W       = 2
@@ -57,11 +58,19 @@ module cq_ingress_check
     input logic                        tail_valid,
     input logic                        tail_open,
     input logic                        join_run,
+    input logic                        entry_open,
+    input logic                        entry_join,
+    input logic                        entry_piece,
+    input logic                        accept_drop,
+    input logic                        top_now,
+    input logic                        tail_piece,
+    input logic                        head_piece,
     input logic                        tail_hole,
     input logic                        tail_final,
     input logic                        push_valid,
     input logic [     OCCUPANCY_W-1:0] occupancy,
-    input logic [     OCCUPANCY_W-1:0] stored_count,
+    input logic [    WORD_COUNT_W-1:0] words,
+    input logic [    WORD_COUNT_W-1:0] stored_count,
     input logic                        read_issue,
     input logic [      INFLIGHT_W-1:0] inflight,
     input logic [PREFETCH_COUNT_W-1:0] prefetch_count,
@@ -98,8 +107,20 @@ module cq_ingress_check
   else $error("s_axis_tready high in the first cycle after reset");
 
   tready_means_room :
-  assert property (s_axis_tready |-> occupancy < OCCUPANCY_W'(DESC_DEPTH))
+  assert property (s_axis_tready |-> occupancy < OCCUPANCY_W'(DESC_DEPTH) &&
+                   words < WORD_COUNT_W'(DESC_WORDS))
   else $error("s_axis_tready high with a full descriptor queue");
+
+  // TREADY falls only in reset, in the first cycle after it and when the
+  // queue is full, of descriptors or of words
+  logic queue_full;
+
+  assign queue_full = (occupancy == OCCUPANCY_W'(DESC_DEPTH)) ||
+      (words == WORD_COUNT_W'(DESC_WORDS));
+
+  tready_unless_full :
+  assert property ($past(rst_n) && !s_axis_tready |-> queue_full)
+  else $error("s_axis_tready low with room in the descriptor queue");
 
   beat_count_in_range :
   assert property (int'(beat_count) <= PACKET_BEATS)
@@ -184,6 +205,20 @@ module cq_ingress_check
   else $error("descriptor visible before its events were written");
 
   // ===========================================================================
+  // Pieces of split runs in the queue
+  // ===========================================================================
+  int pieces;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pieces <= 0;
+    end else begin
+      pieces <= pieces + int'(entry_valid && entry_piece && !(join_run)) -
+          int'(desc_pop && head_piece);
+    end
+  end
+
+  // ===========================================================================
   // Descriptor queue
   // ===========================================================================
   desc_stable :
@@ -194,10 +229,37 @@ module cq_ingress_check
   assert property (int'(occupancy) <= DESC_DEPTH)
   else $error("descriptor queue above DESC_DEPTH");
 
-  occupancy_adds_up :
-  assert property (int'(occupancy) == int'(tail_valid) + int'(push_valid) + int'(stored_count) +
+  words_in_range :
+  assert property (int'(words) <= DESC_WORDS && int'(occupancy) <= int'(words))
+  else $error("descriptor queue words out of range");
+
+  words_add_up :
+  assert property (int'(words) == int'(tail_valid) + int'(push_valid) + int'(stored_count) +
                    int'(inflight) + int'(prefetch_count))
-  else $error("descriptor occupancy does not match its parts");
+  else $error("descriptor queue words do not match their parts");
+
+  // Pieces of runs are counted in the words only
+  occupancy_counts_runs :
+  assert property (int'(occupancy) == int'(words) - pieces)
+  else $error("descriptor occupancy does not match the runs in the queue");
+
+  // A window top ends its run, and only the next round of that run is a
+  // piece
+  top_closes_run :
+  assert property (accept_now && accept_drop && top_now |=> entry_valid && !entry_open)
+  else $error("dropped window top left its run open");
+
+  piece_follows_top :
+  assert property (entry_valid && entry_piece |-> entry_join && !tail_open)
+  else $error("piece of a run that was not split");
+
+  piece_is_run :
+  assert property (tail_valid && tail_piece |-> tail_hole && !tail_final)
+  else $error("piece that is not a dropped run");
+
+  head_piece_is_run :
+  assert property (desc_valid && head_piece |-> desc.hole && desc.flags == (STATUS_W'(1) << STATUS_HOLE))
+  else $error("piece with flags or events at the queue head");
 
   no_pop_when_empty :
   assert property (desc_valid |-> occupancy != '0)
@@ -300,6 +362,9 @@ module cq_ingress_check
   cover_long_run :
   cover property (desc_pop && desc.hole && desc.hole_count > 2);
 
+  cover_run_piece :
+  cover property (desc_pop && head_piece);
+
   cover_activation :
   cover property (activate);
 
@@ -312,6 +377,7 @@ bind cq_ingress cq_ingress_check #(
     .BEAT_COUNT_W    (BeatCountW),
     .POOL_COUNT_W    (PoolCountW),
     .OCCUPANCY_W     (OccupancyW),
+    .WORD_COUNT_W    (WordCountW),
     .PREFETCH_DEPTH  (PrefetchDepth),
     .PREFETCH_COUNT_W(PrefetchCountW),
     .INFLIGHT_W      (InflightW)
@@ -351,10 +417,18 @@ bind cq_ingress cq_ingress_check #(
     .tail_valid       (u_queue.tail_valid),
     .tail_open        (u_queue.tail_open),
     .join_run         (u_queue.join_run),
+    .entry_open       (entry_open),
+    .entry_join       (entry_join),
+    .entry_piece      (entry_piece),
+    .accept_drop      (drop_now),
+    .top_now          (top_now),
+    .tail_piece       (u_queue.tail_piece),
+    .head_piece       (u_queue.head_piece),
     .tail_hole        (u_queue.tail.hole),
     .tail_final       (u_queue.tail.flags[STATUS_FINAL]),
     .push_valid       (u_queue.push_valid),
     .occupancy        (u_queue.occupancy),
+    .words            (u_queue.words),
     .stored_count     (u_queue.stored_count),
     .read_issue       (u_queue.read_issue),
     .inflight         (u_queue.inflight),

@@ -17,16 +17,25 @@ module cq_window_check
     // ring
     input logic               alloc,
     input logic               room,
+    input logic [LAYER_W-1:0] tail,
     input logic [LAYER_W-1:0] alloc_count,
     input logic [LAYER_W-1:0] loaded_count,
     input logic [LAYER_W-1:0] head,
     input logic [LAYER_W-1:0] scan_base,
     input logic [LAYER_W-1:0] scan_span,
     input logic [LAYER_W-1:0] formed_layers,
-    input logic               dispatch,
-    input logic               decode_active,
-    input logic               release_window,
-    input logic [LAYER_W-1:0] decode_commit,
+    input logic               form,
+    input logic               form_epoch,
+    input logic [LAYER_W-1:0] scan_index,
+
+    // run expansion
+    input logic                    load_accept,
+    input logic                    hole_alloc,
+    input logic [HOLE_COUNT_W-1:0] hole_left,
+    input logic                    dispatch,
+    input logic                    decode_active,
+    input logic                    release_window,
+    input logic [     LAYER_W-1:0] decode_commit,
 
     // RAM requests, pool and ring
     input logic                            pool_read,
@@ -75,6 +84,31 @@ module cq_window_check
   // ===========================================================================
   // Ring
   // ===========================================================================
+  // A slice whose round is the newest of its descriptor carries the
+  // acceptance time of that round. The last round of every window must be
+  // such a slice, so that the stamp of the window is exact (interface
+  // section 6.4): ingress ends a dropped run at each window top.
+  logic [LAYER_MAX-1:0] slice_newest;
+  logic                 alloc_newest;
+  logic [  LAYER_W-1:0] top_slice;
+
+  assign alloc_newest = (load_accept && (!desc.hole || desc.hole_count == HOLE_COUNT_W'(1))) ||
+      (hole_alloc && hole_left == HOLE_COUNT_W'(1));
+  assign top_slice = !form_epoch ? scan_index :
+      (scan_index == '0) ? LAYER_W'(LAYER_MAX - 1) : scan_index - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (alloc) slice_newest[tail] <= alloc_newest;
+  end
+
+  window_top_newest :
+  assert property (form |-> slice_newest[top_slice])
+  else $error("window ends at slice %0d inside a dropped run, its stamp is late", top_slice);
+
+  alloc_once :
+  assert property (alloc |-> load_accept ^ hole_alloc)
+  else $error("slice allocation without one source");
+
 
   ring_not_overfull :
   assert property (alloc_count <= LAYER_W'(LAYER_MAX))
@@ -287,12 +321,19 @@ bind cq_window cq_window_check u_window_check (
     .free(desc_if.free),
     .alloc(alloc),
     .room(room),
+    .tail(tail),
     .alloc_count(alloc_count),
     .loaded_count(loaded_count),
     .head(head),
     .scan_base(scan_base),
     .scan_span(scan_span),
     .formed_layers(formed_layers),
+    .form(form),
+    .form_epoch(form && form_kind == WINDOW_EPOCH),
+    .scan_index(scan_index),
+    .load_accept(u_load.accept),
+    .hole_alloc(u_load.hole_alloc),
+    .hole_left(u_load.hole_left),
     .dispatch(dispatch),
     .decode_active(decode_active),
     .release_window(release_window),

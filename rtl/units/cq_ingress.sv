@@ -24,6 +24,7 @@ module cq_ingress
   localparam int WordW = $clog2(PACKET_BEATS);
   localparam int PoolCountW = $clog2(POOL_DEPTH + 1);
   localparam int OccupancyW = $clog2(DESC_DEPTH + 1);
+  localparam int WordCountW = $clog2(DESC_WORDS + 1);
   localparam int PrefetchDepth = SRAM_LATENCY + 2;
   localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int InflightW = $clog2(SRAM_LATENCY + 1);
@@ -271,6 +272,37 @@ module cq_ingress
     end
   end
 
+  // ===========================================================================
+  // Window tops
+  // ===========================================================================
+  // Windows depend on the rounds only (Decoding Algorithm section 5.2). In a
+  // segment of accepted rounds, which starts after reset, at an activation
+  // and after a final-readout round, the normal windows end at rounds 2w-1,
+  // 3w-1 and so on, with w of the bank of the segment. A dropped run ends at
+  // each such top, so that the newest round of every run descriptor, whose
+  // acceptance time it keeps, is the last round of any window that ends in
+  // it. Closures end at the last round of an epoch or at a final round,
+  // which are the newest rounds of their descriptors already.
+  logic               segment_fresh;
+  logic [LAYER_W-1:0] to_top_q;
+  logic [LAYER_W-1:0] to_top_now;
+  logic [ DIST_W-1:0] segment_window;
+  logic               top_now;
+
+  assign segment_window = bank_if.bank[packet_bank].window;
+  assign to_top_now     = (segment_fresh || claim_q) ? LAYER_W'(segment_window) << 1 : to_top_q;
+  assign top_now        = (to_top_now == LAYER_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      segment_fresh <= 1'b1;
+      to_top_q      <= '0;
+    end else if (accept_now) begin
+      segment_fresh <= packet_final;
+      to_top_q      <= top_now ? LAYER_W'(segment_window) : to_top_now - 1'b1;
+    end
+  end
+
   // Pool allocation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,6 +329,9 @@ module cq_ingress
   cq_desc_t                entry;
   logic                    entry_open;
   logic                    entry_join;
+  logic                    entry_piece;
+  logic                    join_now;
+  logic                    run_split;
 
   always_comb begin
     flags_now                    = '0;
@@ -319,16 +354,27 @@ module cq_ingress
   end
 
   // A dropped round can start a run unless it is final, and joins the open
-  // run only without flags of its own and within the same epoch.
+  // run only without flags of its own and within the same epoch. A window
+  // top closes the run it ends. The round after it, which would have joined
+  // that run, starts a piece of the same run: a descriptor of its own that
+  // counts against the words of the queue but not against DESC_DEPTH.
+  assign join_now = drop_now && !packet_final && !gap_now && !discard_pending && !claim_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_valid <= 1'b0;
       entry_open  <= 1'b0;
       entry_join  <= 1'b0;
+      entry_piece <= 1'b0;
+      run_split   <= 1'b0;
     end else begin
       entry_valid <= accept_now;
-      entry_open  <= drop_now && !packet_final;
-      entry_join  <= drop_now && !packet_final && !gap_now && !discard_pending && !claim_q;
+      entry_open  <= drop_now && !packet_final && !top_now;
+      entry_join  <= join_now;
+      entry_piece <= join_now && run_split;
+      if (accept_now) begin
+        run_split <= drop_now && !packet_final && top_now;
+      end
     end
   end
 
@@ -411,6 +457,7 @@ module cq_ingress
   // ===========================================================================
   cq_ingress_queue #(
       .OCCUPANCY_W     (OccupancyW),
+      .WORD_COUNT_W    (WordCountW),
       .PREFETCH_DEPTH  (PrefetchDepth),
       .PREFETCH_COUNT_W(PrefetchCountW),
       .INFLIGHT_W      (InflightW)
@@ -421,6 +468,7 @@ module cq_ingress
       .entry      (entry),
       .entry_open (entry_open),
       .entry_join (entry_join),
+      .entry_piece(entry_piece),
       .ready      (ready_q),
       .desc_valid (desc_if.valid),
       .desc_ready (desc_if.ready),
