@@ -280,11 +280,13 @@ package cq_pkg;
   } cq_root_t;
 
   typedef struct packed {
-    cq_uf_op_e         op;
-    cq_vertex_t        a;
-    cq_vertex_t        b;
-    cq_local_edge_e    edge_index;
-    logic [PASS_W-1:0] pass;
+    cq_uf_op_e           op;
+    cq_vertex_t          a;
+    cq_vertex_t          b;
+    cq_local_edge_e      edge_index;
+    logic [PASS_W-1:0]   pass;
+    logic                hint_valid;
+    logic [VERTEX_W-1:0] hint;
   } cq_uf_req_t;
 
   typedef struct packed {
