@@ -275,9 +275,15 @@ module cq_uf_check
   logic       [UF_ENTRIES-1:0][UF_PORT_W-1:0] queue_port_next;
   logic       [    QueueW-1:0]                queue_fill;
   logic       [  UF_PORTS-1:0]                popped_ports;
+  logic       [  UF_PORTS-1:0]                popped_hinted;
   logic       [  UF_PORTS-1:0]                expected_rsp;
+  logic       [  UF_PORTS-1:0]                expected_hinted;
   logic                                       queue_overflow;
   logic       [UF_ENTRIES-1:0]                entry_matches;
+
+  function automatic logic hinted(input cq_uf_req_t request);
+    return request.hint_valid && request.op != UF_DEFECT;
+  endfunction
 
   function automatic logic same_request(input cq_uf_req_t stored, input cq_uf_req_t queued,
                                         input logic [UF_PORT_W-1:0] port);
@@ -289,10 +295,14 @@ module cq_uf_check
     queue_req_next  = '0;
     queue_port_next = '0;
     popped_ports    = '0;
+    popped_hinted   = '0;
     queue_overflow  = 1'b0;
 
     for (int slot = 0; slot < UF_PORTS; slot++) begin
-      if (slot < int'(commit_count)) popped_ports[queue_port[slot]] = 1'b1;
+      if (slot < int'(commit_count)) begin
+        popped_ports[queue_port[slot]]  = 1'b1;
+        popped_hinted[queue_port[slot]] = hinted(queue_req[slot]);
+      end
     end
 
     for (int entry = 0; entry < UF_ENTRIES; entry++) begin
@@ -327,11 +337,13 @@ module cq_uf_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_count  <= '0;
-      expected_rsp <= '0;
+      queue_count     <= '0;
+      expected_rsp    <= '0;
+      expected_hinted <= '0;
     end else begin
-      queue_count  <= queue_fill;
-      expected_rsp <= popped_ports;
+      queue_count     <= queue_fill;
+      expected_rsp    <= popped_ports;
+      expected_hinted <= popped_hinted;
     end
     queue_req  <= queue_req_next;
     queue_port <= queue_port_next;
@@ -480,6 +492,58 @@ module cq_uf_check
   end
 
   // ===========================================================================
+  // Hints
+  // ===========================================================================
+
+  // Root of a vertex in the committed image, -1 for a non-member
+  function automatic int image_root(input logic [VERTEX_W-1:0] vertex);
+    logic        [VERTEX_W-1:0] cursor;
+    cq_uf_word_t                word;
+    int                         steps;
+    cursor = vertex;
+    word   = image(cursor);
+    steps  = 0;
+    while (uf_live(
+        word, generation
+    ) && !word.root && steps <= VERTEX_MAX) begin
+      cursor = word.payload.link.parent;
+      word   = image(cursor);
+      steps++;
+    end
+    return (uf_live(word, generation) && word.root) ? int'(cursor) : -1;
+  endfunction
+
+  // The sender names a hint in the tree of a. A request reaches the commit
+  // at least five cycles after the response that gave its hint, so the
+  // image already holds the commit that put the two in one tree.
+  for (genvar slot = 0; slot < UF_PORTS; slot++) begin : g_hint
+    int hint_root;
+    int operand_root;
+
+    always_comb begin
+      hint_root    = -1;
+      operand_root = -1;
+      if (slot < int'(commit_count) && hinted(queue_req[slot])) begin
+        hint_root    = image_root(queue_req[slot].hint);
+        operand_root = image_root(queue_req[slot].a.addr);
+      end
+    end
+
+    hint_in_tree_of_operand :
+    assert property (slot < int'(commit_count) && hinted(
+        queue_req[slot]
+    ) |-> hint_root >= 0 && hint_root == operand_root)
+    else
+      $error(
+          "hint %0d of vertex %0d has root %0d, the vertex has root %0d",
+          queue_req[slot].hint,
+          queue_req[slot].a.addr,
+          hint_root,
+          operand_root
+      );
+  end
+
+  // ===========================================================================
   // Responses
   // ===========================================================================
 
@@ -499,6 +563,12 @@ module cq_uf_check
           answered_tagged <= 1'b1;
       end
     end
+
+    // A hinted walk starts in the tree of a, so it never ends on a word that
+    // is not a member
+    hinted_answer_member :
+    assert property (rsp_valid[port] && expected_hinted[port] |-> rsp[port].member)
+    else $error("port %0d hinted request answered as a non-member", port);
 
     // The root fields of a find ended on a tagged child are undefined
     member_has_root :

@@ -155,17 +155,20 @@ module cq_uf_pool_check
     else $error("side %0d did not take the end of walker %0d", ended_side, walker);
   end
 
-  // A side that ended on its own operand still holds it
+  // A side that ended where its walk started still holds that vertex, the
+  // hint of a hinted side a and the operand otherwise
   for (genvar side = 0; side < UF_SIDE_COUNT; side++) begin : g_at_start
-    logic [VERTEX_W-1:0] operand;
+    cq_uf_req_t                request;
+    logic       [VERTEX_W-1:0] operand;
 
-    assign operand = (side % UF_SIDES == 0) ? entry_req[side/UF_SIDES].a.addr
-                                           : entry_req[side/UF_SIDES].b.addr;
+    assign request = entry_req[side/UF_SIDES];
+    assign operand = (side % UF_SIDES != 0) ? request.b.addr
+                   : request.hint_valid ? request.hint : request.a.addr;
 
     at_start_on_operand :
     assert property (table_state[side] == SIDE_DONE && table_at_start[side]
                      |-> table_vertex[side] == operand)
-    else $error("side %0d left its operand but is marked at the start", side);
+    else $error("side %0d left its start vertex but is marked at the start", side);
   end
 
   // Sides outside the table hold nothing

@@ -100,6 +100,8 @@ module cq_uf
   assign port_req[UF_PEEL_PORT].b = '0;
   assign port_req[UF_PEEL_PORT].edge_index = EDGE_NW;
   assign port_req[UF_PEEL_PORT].pass = '0;
+  assign port_req[UF_PEEL_PORT].hint_valid = 1'b0;
+  assign port_req[UF_PEEL_PORT].hint = '0;
   assign uf_if.peel_ready = port_ready[UF_PEEL_PORT];
 
   // Every port is ready while the table has room for all of them, so ready
@@ -566,7 +568,8 @@ module cq_uf
       group_rsp[slot] = '0;
       if (live) begin
         group_rsp[slot].member = 1'b1;
-        group_rsp[slot].defect = (vertex == operand) ? word.defect : side_start_defect[side];
+        group_rsp[slot].defect = !entry_req[entry].hint_valid
+                               && ((vertex == operand) ? word.defect : side_start_defect[side]);
         group_rsp[slot].root.root = vertex;
         group_rsp[slot].root.size = word.payload.state.size;
         group_rsp[slot].root.parity = word.payload.state.parity;

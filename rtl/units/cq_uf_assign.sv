@@ -103,7 +103,8 @@ module cq_uf_assign
 
       window_need[2*position] = in_table && (side_state[{entry, 1'b0}] == SIDE_WAIT);
       window_need[2*position+1] = in_table && (side_state[{entry, 1'b1}] == SIDE_WAIT);
-      window_vertex[2*position] = entry_req[entry].a.addr;
+      window_vertex[2*position] = entry_req[entry].hint_valid ? entry_req[entry].hint
+                                                             : entry_req[entry].a.addr;
       window_vertex[2*position+1] = entry_req[entry].b.addr;
       window_side[2*position] = {entry, 1'b0};
       window_side[2*position+1] = {entry, 1'b1};

@@ -10,7 +10,10 @@ module cq_uf_commit
     input  logic                                      rst_n,
     input  logic         [UF_TAG_W-1:0]               generation,
     input  logic                                      head_valid,
+    // The walk has used the hint before the request reaches the head
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cq_uf_req_t                                head_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      head_growth,
     input  logic         [UF_SIDES-1:0]               side_done,
     input  logic         [UF_SIDES-1:0][VERTEX_W-1:0] side_vertex,
@@ -192,6 +195,9 @@ module cq_uf_commit
 
     // The operand keeps its own defect bit unless it is the root itself
     a_defect    = (side_vertex[SideA] == head_req.a.addr) ? current[SideA].defect : start_defect;
+
+    // A walk from a hint never reads the operand, so it reports no defect
+    if (head_req.hint_valid) a_defect = 1'b0;
     if (root[SideA]) begin
       rsp.member            = 1'b1;
       rsp.defect            = a_defect;
@@ -274,10 +280,12 @@ module cq_uf_commit
 
     rsp.grow_active = rsp.member && rsp.root.parity && !rsp.root.boundary;
 
-    // A growth find reports the start bit of an end word of its own pass
+    // A growth find reports the start bit of an end word of its own pass,
+    // and names the end of its walk as the hint for the next pass
     if (tag_stop[SideA]) begin
-      rsp.member = 1'b1;
-      rsp.defect = a_defect;
+      rsp.member    = 1'b1;
+      rsp.defect    = a_defect;
+      rsp.root.root = side_vertex[SideA];
     end
     if (head_growth && live[SideA] && match[SideA]) begin
       rsp.grow_active = current[SideA].start_active;
