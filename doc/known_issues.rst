@@ -123,6 +123,11 @@ The issues are summarized in the table below.
        first cycle after reset
      - departure from the architecture
      - none
+   * - 28
+     - Root hints of growth finds and the walk end at a tagged child not
+       built in the root table
+     - feature not built
+     - none
 
 1 Commit latency
 ----------------
@@ -525,3 +530,28 @@ low in the first cycle after reset as well (interface sections 3.3 and 9).
 The input takes beats from the second cycle after reset, which the test
 ``start_after_reset_d17`` of ``make test`` checks.
 
+28 Root Hints Not Built
+-----------------------
+
+Growth finds may carry a root hint (``hint_valid`` and ``hint`` of
+``cq_uf_req_t``), from which the walk of side ``a`` starts, and a growth
+find reports the end vertex of its walk in ``root.root``, also where the
+walk ends at a child tagged with its pass. The root table of this revision
+takes the hint fields but walks from ``a``, and reports no vertex at a
+tagged child. Its answers otherwise equal those of a hinted walk, so no
+record changes. The root table tests below fail on it and are listed in
+``dv/tests/known_failures.txt``.
+
+.. list-table:: Root table tests failing on the missing hint
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Result on this revision
+   * - ``uf_hint_latency``
+     - A find hinted at its root answers in 23 cycles at 4 links from
+       ``a``, against 7.
+   * - ``uf_hint_rate_d17``
+     - 2.02 hinted finds per cycle, against 3.6.
+   * - ``uf_hint_passes``, ``uf_hint_passes_full_rate``
+     - ``root.root`` reads 0 at a tagged child.

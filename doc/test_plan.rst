@@ -699,6 +699,41 @@ The root table tests are listed below.
    * - ``uf_passes_full_rate``
      - The same in 30 decodes at d = 17 with every lane offering in every
        cycle, 64 passes in the first decode and 1 to 64 in the others.
+   * - ``uf_hint_latency``
+     - A lone find on the deepest vertex of a binomial tree of 4 links,
+       hinted at the vertex of its path ``j`` links below the root, for
+       ``j`` from 0 to 4, each in a decode of its own. It must answer
+       exactly ``7 + 4*j`` cycles after its acceptance.
+   * - ``uf_hint_rate_d17``
+     - Two decodes at d = 17 on 240 random clusters of one to four parts,
+       each part grown by unions from a defect and the parts then linked.
+       Every lane offers a hinted growth find on a random member of a
+       random cluster in every cycle, 2,500 per lane. The hint is the root
+       of the cluster, or in 15 % of the finds an older root linked since
+       (any member where the cluster has none). The test prints the lane
+       finds per cycle from the first offer to the last response and fails
+       below 3.6.
+   * - ``uf_hint_rate_peel_d17``
+     - The same with the peel port offering finds in every cycle. The lane
+       and peel finds per cycle are printed, with no floor.
+   * - ``uf_hint_rate_unions_d17``
+     - The same with hinted unions and boundary requests in 10 % of the
+       lane requests. The finds per cycle and the ratio of unions and
+       boundary requests to finds are printed, with no floor.
+   * - ``uf_hint_rate_stale_d17``
+     - The same as ``uf_hint_rate_d17`` with stale hints in half of the
+       finds, printed with no floor.
+   * - ``uf_hint_passes``
+     - The decodes of ``uf_serial_passes`` with hints. Every lane request
+       but a defect is hinted in 90 % of the cases, at the vertex the last
+       response named for ``a`` or, in 15 % of them, at a vertex of the
+       path from ``a`` to its root. A candidate outside the tree that the
+       request may use is dropped and the request goes unhinted. The test
+       fails unless there were hinted finds, stale hinted finds, hinted
+       finds ending at a tagged child and hinted unions or boundary
+       requests.
+   * - ``uf_hint_passes_full_rate``
+     - The decodes of ``uf_passes_full_rate`` with hints as above.
 
 Every root table test checks each response against the model, the order
 and count of the responses of each port, that ready does not depend on
@@ -725,6 +760,21 @@ and 2 for a find, so ``grow_active`` then equals the activity of the root. Peel 
 ``grow_active``. The tests ``uf_serial_passes`` and ``uf_passes_full_rate``
 fail unless some find reported an activity other than that of its root and
 some find ended at a tagged child.
+
+A hint must lie in the tree of ``a`` when the request takes effect. For a
+find of pass ``s`` it must lie in the tree of ``a`` at the start of step
+``s``, as it does when ``cq_grow`` takes it from a response of an earlier
+step. The bench draws hints only under this rule and gives them only to
+members. A hinted request is checked as an unhinted one, except that its
+``defect`` bit is not compared. In the tests ``uf_hint_*`` a growth find
+that ends at a child tagged with its pass must also report that child in
+``root.root``, which is the root of ``a`` at the start of the step, or
+``a`` itself when it joined during the step.
+
+The bench reads ``dv/tests/known_failures.txt``, given to it by its
+Makefile. A failed test that is listed there as ``unit_uf/NAME`` is
+counted as a known failure and does not fail the bench, and a listed test
+that passes is reported.
 
 2.4 Support table tests
 ~~~~~~~~~~~~~~~~~~~~~~~

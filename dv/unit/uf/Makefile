@@ -41,7 +41,7 @@ test:
 	@mkdir -p $(dir $(BUILD))
 	@$(MAKE) --no-print-directory build > $(BUILD).log 2>&1 || \
 	  { tail -30 $(BUILD).log; echo "FAIL uf_build"; echo "0 passed, 1 failed"; exit 1; }
-	@$(BUILD)/Vuf_wrap +verilator+rand+reset+2 +verilator+seed+11 $(RUN_ARGS)
+	@$(BUILD)/Vuf_wrap +verilator+rand+reset+2 +verilator+seed+11 +known=$(ROOT)/dv/tests/known_failures.txt $(RUN_ARGS)
 
 build: $(BUILD)/Vuf_wrap
 

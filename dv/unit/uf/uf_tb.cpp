@@ -7,10 +7,13 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <fstream>
 #include <functional>
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -110,6 +113,9 @@ struct Response {
   int       pass   = 0;
   int       grow_active = -1;
   bool      root_known  = true;
+  bool      hinted      = false;
+  int       end         = -1;
+  int       hint        = -1;
   uint64_t  taken  = 0;
   uint64_t  bound  = 0;
   size_t    slot   = 0;
@@ -169,15 +175,18 @@ class RootTable {
         rsp.root = nodes_[root].state;
         if (!growth) break;
         rsp.grow_active = active(root);
+        rsp.end = root;
         auto start = starts_.find(pass);
         if (start == starts_.end()) break;
         auto was = start->second.find(a.addr);
         if (was == start->second.end()) {
           rsp.grow_active = 0;
           rsp.root_known  = false;
+          rsp.end         = a.addr;
         } else {
           rsp.grow_active = was->second.active;
           rsp.root_known  = nodes_[was->second.root].parent == was->second.root;
+          rsp.end         = was->second.root;
         }
         start_differs += rsp.grow_active != active(root) ? 1 : 0;
         tagged_child += rsp.root_known ? 0 : 1;
@@ -259,6 +268,28 @@ class RootTable {
 
   int root_of(int addr) { return member(addr) ? find(addr) : -1; }
 
+  // Root of a vertex at the start of the step of a pass, or now when the
+  // step has not started
+  int start_root(int addr, int pass) {
+    if (!member(addr)) return -1;
+    auto start = starts_.find(pass);
+    if (start == starts_.end()) return find(addr);
+    auto was = start->second.find(addr);
+    return was == start->second.end() ? -1 : was->second.root;
+  }
+
+  int parent(int addr) const { return nodes_.at(addr).parent; }
+
+  // Vertices from addr up to top, both included
+  std::vector<int> path(int addr, int top) {
+    std::vector<int> list = {addr};
+    while (addr != top && nodes_[addr].parent != addr) {
+      addr = nodes_[addr].parent;
+      list.push_back(addr);
+    }
+    return list;
+  }
+
   // Links from a vertex to its root, with no halving
   int depth(int addr) {
     if (!member(addr)) return 0;
@@ -327,6 +358,8 @@ struct Request {
   int    edge  = 0;
   int    pass  = -1;
   bool   fence = false;
+  bool   hint_valid = false;
+  int    hint       = 0;
 };
 
 // Without a pass of its own, a request takes one that keeps every find ahead
@@ -379,6 +412,34 @@ class Bench {
   };
   Figures figures;
 
+  // Root hints. With hints set, the list driver gives every lane request a
+  // hint when it is loaded, drawn from the reference at that cycle. With
+  // end_checked set, a growth find that ends at a tagged child must name
+  // that child as its root.
+  bool                hints       = false;
+  bool                end_checked = false;
+  double              stale_share = 0.15;
+  double              hint_share  = 0.9;
+  std::map<int, int>  last_end;
+
+  struct HintFigures {
+    uint64_t finds  = 0;
+    uint64_t stale  = 0;
+    uint64_t tagged = 0;
+    uint64_t links  = 0;
+  };
+  HintFigures hinted;
+
+  // Port activity of the last burst, from its first offer to its last
+  // response
+  struct Activity {
+    uint64_t                  first = 0;
+    uint64_t                  last  = 0;
+    std::array<uint64_t, PORTS> taken{};
+    uint64_t cycles() const { return last >= first ? last - first + 1 : 0; }
+  };
+  Activity activity;
+
   // Lane lists and the peel list of a burst, peel port last
   using Ports = std::array<std::vector<Request>, PORTS>;
 
@@ -395,6 +456,7 @@ class Bench {
     tick();
     dut_->decode_start = 0;
     table.clear();
+    last_end.clear();
   }
 
   // Lane requests taken in list order, no peel finds
@@ -467,6 +529,8 @@ class Bench {
     std::array<std::deque<Response>, PORTS> wait;
     std::uniform_real_distribution<double>  uniform(0, 1);
     uint64_t quiet = 0;
+    activity = Activity();
+    bool first_offer = true;
 
     auto pending = [&]() {
       for (int p = 0; p < PORTS; p++)
@@ -485,15 +549,22 @@ class Bench {
         if (!offer[p] && next[p] < ports[p].size() && uniform(rng) >= idle) offer[p] = true;
 
       int ready = drive_offers(offer, [&](int p) -> const Request& { return ports[p][next[p]]; });
+      for (int p = 0; p < PORTS && first_offer; p++)
+        if (offer[p]) {
+          activity.first = cycle;
+          first_offer = false;
+        }
 
       bool progress = false;
       for (int l = 0; l < LANES; l++) {
         if (!get_field(dut_->lane_rsp_valid, l, 1)) continue;
         retire("lane " + std::to_string(l), wait[l], lane_seen(l));
+        activity.last = cycle;
         progress = true;
       }
       if (dut_->peel_rsp_valid) {
         retire("peel", wait[LANES], peel_seen());
+        activity.last = cycle;
         progress = true;
       }
 
@@ -508,6 +579,7 @@ class Bench {
         Request req = ports[p][next[p]++];
         if (p == LANES) req = Request{UF_FIND, req.a, req.a, 0};
         wait[p].push_back(accept(table, req, p < LANES));
+        activity.taken[p]++;
         offer[p] = false;
         progress = true;
       }
@@ -637,6 +709,7 @@ class Bench {
     tick();
     dut_->decode_start = 0;
     table.clear();
+    last_end.clear();
 
     uint64_t start = cycle;
     for (size_t n = 0; n < plan.phases.size(); n++) {
@@ -704,6 +777,8 @@ class Bench {
     put_field(dut_->lane_b_addr, lane, VERTEX_W, req.b.addr);
     put_field(dut_->lane_edge, lane, 3, req.edge);
     put_field(dut_->lane_pass, lane, PASS_W, request_pass(req));
+    put_field(dut_->lane_hint_valid, lane, 1, req.hint_valid ? 1 : 0);
+    put_field(dut_->lane_hint, lane, VERTEX_W, req.hint_valid ? req.hint : 0);
   }
 
   void put_peel(const Request& req) {
@@ -725,7 +800,52 @@ class Bench {
     rsp.pass  = lane ? request_pass(req) : -1;
     rsp.taken = cycle;
     rsp.bound = bound;
+    rsp.hinted = lane && req.hint_valid && req.op != UF_DEFECT;
+    rsp.hint   = rsp.hinted ? req.hint : -1;
+    if (rsp.hinted && req.op == UF_FIND) {
+      hinted.finds++;
+      hinted.stale += req.hint != rsp.end ? 1 : 0;
+      hinted.tagged += rsp.root_known ? 0 : 1;
+    } else if (rsp.hinted) {
+      hinted.links++;
+    }
+    note_end(req, rsp);
     return rsp;
+  }
+
+  // The vertex each response names, which cq_grow keeps as the next hint
+  void note_end(const Request& req, const Response& rsp) {
+    if (!rsp.member || rsp.pass < 0) return;
+    if (req.op == UF_FIND && rsp.end >= 0) last_end[req.a.addr] = rsp.end;
+    if (req.op == UF_UNION || req.op == UF_BOUNDARY) last_end[req.a.addr] = rsp.root.root;
+    if (req.op == UF_UNION) last_end[req.b.addr] = rsp.root.root;
+  }
+
+  // A hint must lie in the tree of a when the request takes effect, and for
+  // a find of pass s in the tree of a at the start of step s. Candidates are
+  // the last end named for a, or on a stale draw any vertex of the path from
+  // a to its root, the root itself included. A candidate that fails the
+  // rule leaves the request unhinted.
+  void give_hint(Request& req, RootTable& table) {
+    std::uniform_real_distribution<double> uniform(0, 1);
+    req.hint_valid = false;
+    if (req.op == UF_DEFECT) return;
+    int pass = request_pass(req);
+    auto top_of = [&](int addr) { return req.op == UF_FIND ? table.start_root(addr, pass) : table.root_of(addr); };
+    int top = top_of(req.a.addr);
+    if (top < 0 || uniform(rng) >= hint_share) return;
+
+    int hint = top;
+    if (uniform(rng) < stale_share) {
+      std::vector<int> path = table.path(req.a.addr, top);
+      hint = path[rng() % path.size()];
+    } else {
+      auto known = last_end.find(req.a.addr);
+      if (known != last_end.end()) hint = known->second;
+    }
+    if (top_of(hint) != top) return;
+    req.hint_valid = true;
+    req.hint       = hint;
   }
 
   void check_latency(const std::string& port, const Response& rsp) {
@@ -796,9 +916,10 @@ class Bench {
       case UF_FIND:
         check("member", expect.member, seen.member);
         if (!expect.member) break;
-        check("defect", expect.defect, seen.defect);
+        if (!expect.hinted) check("defect", expect.defect, seen.defect);
         if (expect.grow_active >= 0 && seen.grow_active >= 0) check("grow_active", expect.grow_active, seen.grow_active);
         root_fields = expect.root_known;
+        if (end_checked && !root_fields && expect.grow_active >= 0) check("end", expect.end, seen.root);
         break;
       case UF_UNION:
         check("member", expect.member, seen.member);
@@ -814,7 +935,7 @@ class Bench {
     }
     if (root_fields) {
       const RootState& r = expect.root;
-      if (expect.op != UF_FIND) check("defect", expect.defect, seen.defect);
+      if (expect.op != UF_FIND && !expect.hinted) check("defect", expect.defect, seen.defect);
       check("root", r.root, seen.root);
       check("size", r.size, seen.size);
       check("parity", r.parity, seen.parity);
@@ -832,8 +953,8 @@ class Bench {
     }
     if (!diff.empty()) {
       char head[160];
-      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d pass=%d (want/got):", port.c_str(),
-                    op_name(expect.op), expect.a.addr, expect.b.addr, expect.edge, expect.pass);
+      std::snprintf(head, sizeof(head), "%s %s a=%d b=%d e=%d pass=%d hint=%d (want/got):", port.c_str(),
+                    op_name(expect.op), expect.a.addr, expect.b.addr, expect.edge, expect.pass, expect.hint);
       report(head + diff);
     }
   }
@@ -900,6 +1021,7 @@ class Bench {
         if (lane_next < lane.size() && uniform(rng) >= idle) {
           lane_offer[l] = true;
           lane_req[l]   = lane[lane_next++];
+          if (hints) give_hint(lane_req[l], table);
         }
       }
       peel_offer = peel_next < peel.size() && (peel_offer || uniform(rng) >= idle);
@@ -1619,6 +1741,101 @@ Clusters make_clusters(std::mt19937_64& rng, std::vector<Vertex>& live, size_t c
   return clusters;
 }
 
+// -----------------------------------------------------------------------------
+// Hinted growth finds
+// -----------------------------------------------------------------------------
+// Random clusters of one to four parts. Each part grows from a defect by
+// joins and links of other defects, and the parts are then linked, so the
+// roots of all but one part stay in the cluster as stale hints.
+struct HintForest {
+  std::vector<std::vector<Vertex>> clusters;
+  std::vector<Request>             defects;
+  std::vector<Request>             unions;
+  std::vector<Vertex>              outside;
+};
+
+HintForest make_hint_forest(std::mt19937_64& rng, int count) {
+  std::vector<Vertex> live = live_vertices(static_cast<int>(rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
+  std::shuffle(live.begin(), live.end(), rng);
+  HintForest forest;
+  size_t used = 0;
+  std::vector<Request> merges;
+  for (int c = 0; c < count; c++) {
+    std::vector<Vertex> cluster;
+    int parts = 1 + static_cast<int>(rng() % 4);
+    for (int part = 0; part < parts; part++) {
+      size_t size = 1 + rng() % 8;
+      if (used + size + 64 > live.size()) break;
+      std::vector<Vertex> members(live.begin() + static_cast<long>(used),
+                                  live.begin() + static_cast<long>(used + size));
+      used += size;
+      forest.defects.push_back(Request{UF_DEFECT, members[0], members[0], 0});
+      for (size_t n = 1; n < size; n++) {
+        if (rng() % 10 < 3) forest.defects.push_back(Request{UF_DEFECT, members[n], members[n], 0});
+        forest.unions.push_back(Request{UF_UNION, members[rng() % n], members[n], 0});
+      }
+      if (!cluster.empty()) merges.push_back(Request{UF_UNION, members[rng() % size], cluster[rng() % cluster.size()], 0});
+      cluster.insert(cluster.end(), members.begin(), members.end());
+    }
+    if (!cluster.empty()) forest.clusters.push_back(cluster);
+  }
+  forest.unions.insert(forest.unions.end(), merges.begin(), merges.end());
+  forest.outside.assign(live.begin() + static_cast<long>(used), live.end());
+  return forest;
+}
+
+// Growth finds on random members of random clusters, hinted at the root or,
+// on a stale draw, at an older root that has been linked since (any member
+// of a cluster with no such root)
+Request hinted_find(std::mt19937_64& rng, RootTable& table, const HintForest& forest, double stale_share) {
+  std::uniform_real_distribution<double> uniform(0, 1);
+  const std::vector<Vertex>& cluster = forest.clusters[rng() % forest.clusters.size()];
+  const Vertex& a = cluster[rng() % cluster.size()];
+  int root = table.root_of(a.addr);
+  Request req{UF_FIND, a, a, 0};
+  req.hint_valid = true;
+  req.hint       = root;
+  if (uniform(rng) >= stale_share) return req;
+
+  std::vector<int> older;
+  for (const Vertex& v : cluster)
+    if (v.addr != root && table.parent(v.addr) != v.addr) {
+      bool parent_of_some = false;
+      for (const Vertex& w : cluster) parent_of_some = parent_of_some || (w.addr != v.addr && table.parent(w.addr) == v.addr);
+      if (parent_of_some) older.push_back(v.addr);
+    }
+  req.hint = older.empty() ? cluster[rng() % cluster.size()].addr : older[rng() % older.size()];
+  return req;
+}
+
+// Four lane lists of hinted finds. A union share mixes hinted unions of two
+// members or of a member and an outside vertex, and boundary requests, into
+// the lanes.
+Bench::Ports hinted_stream(std::mt19937_64& rng, RootTable& table, const HintForest& forest, int per_lane,
+                           double stale_share, int union_percent, bool peel) {
+  Bench::Ports ports;
+  for (int n = 0; n < per_lane; n++) {
+    for (int l = 0; l < LANES; l++) {
+      Request req = hinted_find(rng, table, forest, stale_share);
+      int roll = static_cast<int>(rng() % 100);
+      if (roll < union_percent) {
+        const std::vector<Vertex>& other = forest.clusters[rng() % forest.clusters.size()];
+        Vertex b = rng() % 2 ? other[rng() % other.size()] : forest.outside[rng() % forest.outside.size()];
+        req.op = (roll % 5 == 4) ? UF_BOUNDARY : UF_UNION;
+        req.b  = req.op == UF_UNION ? b : req.a;
+        req.edge = req.op == UF_UNION ? 0 : static_cast<int>(rng() % 6);
+        if (req.b.addr == req.a.addr && req.op == UF_UNION) req.op = UF_FIND;
+      }
+      ports[l].push_back(req);
+    }
+    if (!peel) continue;
+    const std::vector<Vertex>& cluster = forest.clusters[rng() % forest.clusters.size()];
+    const Vertex& v = cluster[rng() % cluster.size()];
+    ports[LANES].push_back(Request{UF_FIND, v, v, 0});
+  }
+  return ports;
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -1656,6 +1873,21 @@ int main(int argc, char** argv) {
 
   // +fail_fast stops at the first failed test, for the mutant run
   const bool fail_fast = std::string(context->commandArgsPlusMatch("fail_fast")) == "+fail_fast";
+
+  // +known=FILE names the list of known failures. A test of this bench is
+  // listed there as unit_uf/NAME, and its failure is counted apart.
+  std::set<std::string> known;
+  const char* known_arg = context->commandArgsPlusMatch("known=");
+  if (known_arg[0]) {
+    std::ifstream list(std::string(known_arg).substr(7));
+    if (!list) std::printf("  known failure list %s not readable\n", known_arg + 7);
+    for (std::string line; std::getline(list, line);) {
+      std::istringstream words(line);
+      std::string name;
+      if (!(words >> name) || name[0] == '#' || name.compare(0, 8, "unit_uf/") != 0) continue;
+      known.insert(name.substr(8));
+    }
+  }
   int assertions_before = 0;
   auto finish = [&](const std::string& name, bool pass) {
     int assertions = context->errorCount() - assertions_before;
@@ -1677,6 +1909,7 @@ int main(int argc, char** argv) {
       std::printf(", ready low in %llu of %llu offer cycles", static_cast<unsigned long long>(seen.stalls),
                   static_cast<unsigned long long>(seen.offers));
     std::printf("\n%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
+    if (known.count(name)) std::printf("  %s: listed as a known failure%s\n", name.c_str(), pass ? " but passed" : "");
     outcomes.push_back(Outcome{name, pass});
     bench.figures = Bench::Figures();
     if (!pass && fail_fast) {
@@ -2437,11 +2670,14 @@ int main(int argc, char** argv) {
   // finds beside it. A run fails unless some growth find reported an
   // activity other than that of its root and some ended at a tagged child.
   auto passes_run = [&](const std::string& name, int decodes, const std::vector<int>& distances, double idle,
-                        int most) {
+                        int most, bool hinted) {
     if (!wanted(name)) return;
     int errors_before = bench.errors;
     table.start_differs = 0;
     table.tagged_child  = 0;
+    bench.hints       = hinted;
+    bench.end_checked = hinted;
+    bench.hinted      = Bench::HintFigures();
     uint64_t requests = 0, busy = 0;
     bool alive = true;
     for (int n = 0; n < decodes && alive; n++) {
@@ -2462,13 +2698,142 @@ int main(int argc, char** argv) {
                 name.c_str(), static_cast<unsigned long long>(requests), static_cast<unsigned long long>(busy),
                 static_cast<unsigned long long>(table.start_differs),
                 static_cast<unsigned long long>(table.tagged_child));
-    finish(name, alive && bench.errors == errors_before && table.start_differs > 0 && table.tagged_child > 0);
+    bool covered = table.start_differs > 0 && table.tagged_child > 0;
+    if (hinted) {
+      const Bench::HintFigures& seen = bench.hinted;
+      std::printf("  %s: %llu hinted finds, %llu of them stale and %llu at a tagged child, "
+                  "%llu hinted unions and boundary requests\n",
+                  name.c_str(), static_cast<unsigned long long>(seen.finds),
+                  static_cast<unsigned long long>(seen.stale), static_cast<unsigned long long>(seen.tagged),
+                  static_cast<unsigned long long>(seen.links));
+      covered = covered && seen.finds > 0 && seen.stale > 0 && seen.tagged > 0 && seen.links > 0;
+    }
+    bench.hints       = false;
+    bench.end_checked = false;
+    finish(name, alive && bench.errors == errors_before && covered);
   };
-  passes_run("uf_serial_passes", 150, {3, 5, 9}, 0.25, 24);
-  passes_run("uf_passes_full_rate", 30, {17}, 0.0, 64);
+  passes_run("uf_serial_passes", 150, {3, 5, 9}, 0.25, 24, false);
+  passes_run("uf_passes_full_rate", 30, {17}, 0.0, 64, false);
 
-  int passed = 0, failed = 0;
-  for (const Outcome& outcome : outcomes) (outcome.pass ? passed : failed)++;
-  std::printf("%d passed, %d failed\n", passed, failed);
+  // ---------------------------------------------------------------------------
+  // Root hints
+  // ---------------------------------------------------------------------------
+  // Lone hinted finds
+  //
+  // A find on the deepest vertex of a binomial tree of 4 links is hinted at
+  // the vertex of its path j links below the root, for j from 0 to 4, each
+  // in a decode of its own. It answers in 7 + 4*j cycles on an idle table.
+  if (wanted("uf_hint_latency")) {
+    int errors_before = bench.errors;
+    uint64_t requests = 0, busy = 0;
+    bool alive = true;
+    bench.end_checked = true;
+    std::string text;
+    bool exact = true;
+    const int height = 4;
+    for (int below = 0; below <= height && alive; below++) {
+      std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
+      std::shuffle(live.begin(), live.end(), bench.rng);
+      std::vector<Vertex> tree(live.begin(), live.begin() + (1 << height));
+      std::vector<Request> defects;
+      for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0});
+      std::vector<Request> unions = binomial_unions({tree}, height);
+
+      RootTable scratch;
+      for (const Request& req : defects) scratch.apply(req.op, req.a, req.b, 0);
+      for (const Request& req : unions) scratch.apply(req.op, req.a, req.b, 0);
+      Vertex deep = tree[0];
+      for (const Vertex& v : tree)
+        if (scratch.depth(v.addr) > scratch.depth(deep.addr)) deep = v;
+      std::vector<int> path = scratch.path(deep.addr, scratch.root_of(deep.addr));
+
+      Request find{UF_FIND, deep, deep, 0};
+      find.hint_valid = true;
+      find.hint       = path[path.size() - 1 - static_cast<size_t>(below)];
+      std::vector<Bench::Rate> rates(4);
+      Bench::Plan plan;
+      plan.phases = {defects, unions, {find}};
+      alive = bench.run_decode(plan, table, requests, busy, &rates);
+      uint64_t want = 7 + 4 * static_cast<uint64_t>(below);
+      uint64_t seen = path.size() == static_cast<size_t>(height + 1) ? rates[2].latency : 0;
+      exact = exact && seen == want;
+      text += " " + std::to_string(below) + " links " + std::to_string(seen) + "/" + std::to_string(want);
+    }
+    bench.end_checked = false;
+    std::printf("  uf_hint_latency: cycles seen/documented by links from the hint%s\n", text.c_str());
+    finish("uf_hint_latency", alive && exact && bench.errors == errors_before);
+  }
+
+  // Hinted find rate
+  //
+  // Forests of random clusters at d = 17, then every lane offers hinted
+  // growth finds in every cycle, optionally with the peel port offering
+  // finds, with a share of unions and boundary requests, or with more stale
+  // hints. The rate counts the lane finds from the first offer to the last
+  // response. Only the plain run has a floor. The requests come from a
+  // generator of the test, so the rate does not depend on the tests run
+  // before it.
+  struct HintRun {
+    double   stale    = 0.15;
+    int      unions   = 0;
+    bool     peel     = false;
+    double   floor    = 0.0;
+  };
+  auto hint_rate = [&](const std::string& name, int decodes, const HintRun& setup) {
+    uint64_t finds = 0, links = 0, peel = 0, cycles = 0;
+    std::mt19937_64 rng(0x4817);
+    scenario(name, decodes, [&](int decode) {
+      bench.start_decode(table);
+      HintForest forest = make_hint_forest(rng, 240);
+      if (!bench.send(forest.defects, table) || !bench.send(forest.unions, table)) return false;
+      Bench::Ports ports = hinted_stream(rng, table, forest, 2500, setup.stale, setup.unions, setup.peel);
+      bench.end_checked = true;
+      bool sent = bench.burst(ports, table, 0.0);
+      bench.end_checked = false;
+      if (!sent) return false;
+
+      for (int l = 0; l < LANES; l++)
+        for (const Request& req : ports[l]) (req.op == UF_FIND ? finds : links)++;
+      peel += bench.activity.taken[LANES];
+      cycles += bench.activity.cycles();
+      if (decode < decodes - 1) return true;
+
+      double rate = cycles ? static_cast<double>(finds) / static_cast<double>(cycles) : 0.0;
+      std::printf("  %s: %llu hinted lane finds in %llu cycles, %.3f finds per cycle, stale share %.2f",
+                  name.c_str(), static_cast<unsigned long long>(finds), static_cast<unsigned long long>(cycles),
+                  rate, setup.stale);
+      if (setup.unions)
+        std::printf(", %llu unions and boundary requests (U/F %.3f), %.3f lane requests per cycle",
+                    static_cast<unsigned long long>(links), static_cast<double>(links) / static_cast<double>(finds),
+                    static_cast<double>(finds + links) / static_cast<double>(cycles));
+      if (setup.peel)
+        std::printf(", %llu peel finds, %.3f peel finds per cycle", static_cast<unsigned long long>(peel),
+                    static_cast<double>(peel) / static_cast<double>(cycles));
+      std::printf("\n");
+      if (setup.floor > 0.0 && rate < setup.floor)
+        std::printf("  %s: %.3f finds per cycle, below %.1f\n", name.c_str(), rate, setup.floor);
+      return rate >= setup.floor;
+    });
+  };
+  hint_rate("uf_hint_rate_d17", 2, HintRun{0.15, 0, false, 3.6});
+  hint_rate("uf_hint_rate_peel_d17", 2, HintRun{0.15, 0, true, 0.0});
+  hint_rate("uf_hint_rate_unions_d17", 2, HintRun{0.15, 10, false, 0.0});
+  hint_rate("uf_hint_rate_stale_d17", 2, HintRun{0.5, 0, false, 0.0});
+
+  // Hinted requests in pass order
+  //
+  // The pass-ordered decodes again, with every lane request but a defect
+  // hinted at its last end or, on a stale draw, at a vertex of its path.
+  // Finds that end at a tagged child must name it as their root.
+  passes_run("uf_hint_passes", 150, {3, 5, 9}, 0.25, 24, true);
+  passes_run("uf_hint_passes_full_rate", 30, {17}, 0.0, 64, true);
+
+  int passed = 0, failed = 0, listed = 0;
+  for (const Outcome& outcome : outcomes) {
+    if (outcome.pass) passed++;
+    else if (known.count(outcome.name)) listed++;
+    else failed++;
+  }
+  std::printf("%d passed, %d failed, %d known failures\n", passed, failed, listed);
   return failed || passed == 0 ? 1 : 0;
 }

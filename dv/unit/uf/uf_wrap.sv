@@ -30,6 +30,8 @@ module uf_wrap
     input  logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_b_addr,
     input  logic [GROW_LANES-1:0][         2:0] lane_edge,
     input  logic [GROW_LANES-1:0][  PASS_W-1:0] lane_pass,
+    input  logic [GROW_LANES-1:0]               lane_hint_valid,
+    input  logic [GROW_LANES-1:0][VERTEX_W-1:0] lane_hint,
     output logic [GROW_LANES-1:0]               lane_rsp_valid,
     output logic [GROW_LANES-1:0]               lane_member,
     output logic [GROW_LANES-1:0]               lane_defect,
@@ -107,6 +109,8 @@ module uf_wrap
       request.b.addr     = lane_b_addr[lane];
       request.edge_index = cq_local_edge_e'(lane_edge[lane]);
       request.pass       = lane_pass[lane];
+      request.hint_valid = lane_hint_valid[lane];
+      request.hint       = lane_hint[lane];
     end
 
     assign uf_if.lane_req[lane]    = request;
