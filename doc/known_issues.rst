@@ -553,5 +553,6 @@ record changes. The root table tests below fail on it and are listed in
        ``a``, against 7.
    * - ``uf_hint_rate_d17``
      - 2.02 hinted finds per cycle, against 3.6.
-   * - ``uf_hint_passes``, ``uf_hint_passes_full_rate``
+   * - ``uf_hint_passes``, ``uf_hint_passes_full_rate``,
+       ``uf_hint_after_link``
      - ``root.root`` reads 0 at a tagged child.

@@ -734,6 +734,12 @@ The root table tests are listed below.
        requests.
    * - ``uf_hint_passes_full_rate``
      - The decodes of ``uf_passes_full_rate`` with hints as above.
+   * - ``uf_hint_after_link``
+     - The cases of ``uf_find_after_link`` with the finds on ``r`` and on
+       the other member of ``A`` hinted at ``r``, and the find on the root of
+       ``Q`` hinted at that root, in both passes. The finds of pass ``s+1``
+       then start at a root that the union has linked. The union is not
+       hinted, so its walk stays long.
 
 Every root table test checks each response against the model, the order
 and count of the responses of each port, that ready does not depend on

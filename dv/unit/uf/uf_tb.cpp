@@ -2568,10 +2568,21 @@ int main(int argc, char** argv) {
   // otherwise. A is active in half the cases and inactive in the other half,
   // by an even count of defects or by its boundary flag, and Q is either at
   // random.
-  {
+  //
+  // With hinted set, the finds on r and on the other member of A are hinted
+  // at r and the find on the root of Q at that root, in both passes, so the
+  // finds of pass s+1 read past a hint that the union has linked. The union
+  // stays unhinted to keep its walk long.
+  auto find_after_link = [&](const std::string& name, bool hinted) {
     std::map<int, int> kinds;
     int early = 0, total = 0;
-    scenario("uf_find_after_link", 4, [&](int decode) {
+    bench.end_checked = hinted;
+    auto hint_at = [hinted](Request req, const Vertex& hint) {
+      req.hint_valid = hinted;
+      req.hint       = hint.addr;
+      return req;
+    };
+    scenario(name, 4, [&](int decode) {
       bench.start_decode(table);
       std::vector<Vertex> live = live_vertices(static_cast<int>(bench.rng() & 1), MAX_DISTANCE, 2 * MAX_DISTANCE);
       std::shuffle(live.begin(), live.end(), bench.rng);
@@ -2643,15 +2654,15 @@ int main(int argc, char** argv) {
         std::shuffle(lanes.begin(), lanes.end(), bench.rng);
         std::vector<Bench::Slot> slots = {
             Bench::Slot{0, lanes[0], link},
-            Bench::Slot{gap, lanes[1], Request{UF_FIND, x, x, 0, step}},
-            Bench::Slot{gap, lanes[2], Request{UF_FIND, top, top, 0, step}},
-            Bench::Slot{gap, lanes[3], Request{UF_FIND, y, y, 0, step}}};
-        uint64_t walk_end = gap + 5 + 4 * static_cast<uint64_t>(table.depth(x.addr));
+            Bench::Slot{gap, lanes[1], hint_at(Request{UF_FIND, x, x, 0, step}, r)},
+            Bench::Slot{gap, lanes[2], hint_at(Request{UF_FIND, top, top, 0, step}, top)},
+            Bench::Slot{gap, lanes[3], hint_at(Request{UF_FIND, y, y, 0, step}, r)}};
+        uint64_t walk_end = gap + 5 + 4 * static_cast<uint64_t>(hinted ? 0 : table.depth(x.addr));
         std::vector<uint64_t> latency, after;
         if (!bench.timed(slots, table, latency, 4)) return false;
 
-        std::vector<Bench::Slot> next = {Bench::Slot{0, lanes[1], Request{UF_FIND, x, x, 0, step + 1}},
-                                         Bench::Slot{0, lanes[2], Request{UF_FIND, top, top, 0, step + 1}}};
+        std::vector<Bench::Slot> next = {Bench::Slot{0, lanes[1], hint_at(Request{UF_FIND, x, x, 0, step + 1}, r)},
+                                         Bench::Slot{0, lanes[2], hint_at(Request{UF_FIND, top, top, 0, step + 1}, top)}};
         if (!bench.timed(next, table, after, 4)) return false;
         kinds[2 * item.under + (item.active ? 1 : 0)]++;
         early += latency[0] - 1 > walk_end ? 1 : 0;
@@ -2659,12 +2670,14 @@ int main(int argc, char** argv) {
       }
       if (decode < 3) return true;
 
-      std::printf("  uf_find_after_link: %d cases, %d with the find walk ended before the union commit, "
+      std::printf("  %s: %d cases, %d with the find walk ended before the union commit, "
                   "r under Q active %d inactive %d, Q under r active %d inactive %d\n",
-                  total, early, kinds[1], kinds[0], kinds[3], kinds[2]);
+                  name.c_str(), total, early, kinds[1], kinds[0], kinds[3], kinds[2]);
       return early == total && kinds.size() == 4;
     });
-  }
+    bench.end_checked = false;
+  };
+  find_after_link("uf_find_after_link", false);
 
   // Random pass-ordered decodes, through the lane list in order with peel
   // finds beside it. A run fails unless some growth find reported an
@@ -2827,6 +2840,7 @@ int main(int argc, char** argv) {
   // Finds that end at a tagged child must name it as their root.
   passes_run("uf_hint_passes", 150, {3, 5, 9}, 0.25, 24, true);
   passes_run("uf_hint_passes_full_rate", 30, {17}, 0.0, 64, true);
+  find_after_link("uf_hint_after_link", true);
 
   int passed = 0, failed = 0, listed = 0;
   for (const Outcome& outcome : outcomes) {
