@@ -495,27 +495,38 @@ module cq_uf_check
   // Hints
   // ===========================================================================
 
-  // Root of a vertex in the committed image, -1 for a non-member
+  // Word of a vertex with the write slots of the previous commit laid over
+  // the committed image
+  function automatic cq_uf_word_t slot_view(input logic [VERTEX_W-1:0] vertex);
+    cq_uf_word_t word;
+    word = image(vertex);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (writes[slot].valid && writes[slot].addr == vertex) word = writes[slot].word;
+    end
+    return word;
+  endfunction
+
+  // Root of a vertex in that view, -1 for a non-member
   function automatic int image_root(input logic [VERTEX_W-1:0] vertex);
     logic        [VERTEX_W-1:0] cursor;
     cq_uf_word_t                word;
     int                         steps;
+    logic                       live;
     cursor = vertex;
-    word   = image(cursor);
+    word   = slot_view(cursor);
     steps  = 0;
-    while (uf_live(
-        word, generation
-    ) && !word.root && steps <= VERTEX_MAX) begin
+    live   = uf_live(word, generation);
+    while (live && !word.root && steps <= VERTEX_MAX) begin
       cursor = word.payload.link.parent;
-      word   = image(cursor);
+      word   = slot_view(cursor);
+      live   = uf_live(word, generation);
       steps++;
     end
-    return (uf_live(word, generation) && word.root) ? int'(cursor) : -1;
+    return (live && word.root) ? int'(cursor) : -1;
   endfunction
 
-  // The sender names a hint in the tree of a. A request reaches the commit
-  // at least five cycles after the response that gave its hint, so the
-  // image already holds the commit that put the two in one tree.
+  // The sender names a hint in the tree of a, which holds for the table as
+  // the commit sees it
   for (genvar slot = 0; slot < UF_PORTS; slot++) begin : g_hint
     int hint_root;
     int operand_root;
