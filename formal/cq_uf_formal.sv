@@ -18,6 +18,8 @@ module cq_uf_formal
     input cq_uf_op_e [           LANES-1:0]                       lane_op,
     input logic      [           LANES-1:0][$clog2(VERTICES)-1:0] a_index,
     input logic      [           LANES-1:0][$clog2(VERTICES)-1:0] b_index,
+    input logic      [           LANES-1:0]                       hint_valid,
+    input logic      [           LANES-1:0][        VERTEX_W-1:0] hint,
     input logic                                                   peel_valid,
     input logic      [$clog2(VERTICES)-1:0]                       peel_index,
     input logic      [        VERTICES-1:0][        VERTEX_W-1:0] vertex_choice
@@ -65,15 +67,18 @@ module cq_uf_formal
   // layer, never a parent pointer, so they are left at zero to keep the model
   // small. Lane 0 and, with PEEL set, the peel port are driven and the other
   // lanes are tied off, because every port enters the same in-order request
-  // table.
+  // table. Hints are free vertices of the table and need not lie in the tree
+  // of a, because a walk only writes halving links that it has read.
   cq_uf_req_t [LANES-1:0] request;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      request[lane]        = '0;
-      request[lane].op     = lane_op[lane];
-      request[lane].a.addr = vertex[a_index[lane]];
-      request[lane].b.addr = vertex[b_index[lane]];
+      request[lane]            = '0;
+      request[lane].op         = lane_op[lane];
+      request[lane].a.addr     = vertex[a_index[lane]];
+      request[lane].b.addr     = vertex[b_index[lane]];
+      request[lane].hint_valid = hint_valid[lane];
+      request[lane].hint       = hint[lane];
     end
   end
 
@@ -110,19 +115,21 @@ module cq_uf_formal
   // Request contract
   // ===========================================================================
 
-  logic      [       LANES-1:0] lane_fire;
-  logic      [OutstandingW-1:0] outstanding;
-  logic      [OutstandingW-1:0] answered;
-  logic                         opened;
-  logic      [    VERTICES-1:0] member;
-  logic      [    VERTICES-1:0] member_next;
-  logic      [       LANES-1:0] held;
-  logic                         peel_fire;
-  logic                         peel_held;
-  index_t                       peel_previous;
-  cq_uf_op_e [       LANES-1:0] op_previous;
-  index_t    [       LANES-1:0] a_previous;
-  index_t    [       LANES-1:0] b_previous;
+  logic      [       LANES-1:0]               lane_fire;
+  logic      [OutstandingW-1:0]               outstanding;
+  logic      [OutstandingW-1:0]               answered;
+  logic                                       opened;
+  logic      [    VERTICES-1:0]               member;
+  logic      [    VERTICES-1:0]               member_next;
+  logic      [       LANES-1:0]               held;
+  logic                                       peel_fire;
+  logic                                       peel_held;
+  index_t                                     peel_previous;
+  cq_uf_op_e [       LANES-1:0]               op_previous;
+  index_t    [       LANES-1:0]               a_previous;
+  index_t    [       LANES-1:0]               b_previous;
+  logic      [       LANES-1:0]               hint_valid_previous;
+  logic      [       LANES-1:0][VERTEX_W-1:0] hint_previous;
 
   assign lane_fire = lane_valid & uf_if.lane_ready[LANES-1:0];
   assign peel_fire = uf_if.peel_valid && uf_if.peel_ready;
@@ -160,10 +167,12 @@ module cq_uf_formal
         member <= member_next;
       end
     end
-    op_previous <= lane_op;
-    peel_previous <= peel_index;
-    a_previous <= a_index;
-    b_previous <= b_index;
+    op_previous         <= lane_op;
+    peel_previous       <= peel_index;
+    a_previous          <= a_index;
+    b_previous          <= b_index;
+    hint_valid_previous <= hint_valid;
+    hint_previous       <= hint;
   end
 
   always_comb begin
@@ -171,9 +180,12 @@ module cq_uf_formal
       for (int lane = 0; lane < LANES; lane++) begin
         if (held[lane]) begin
           assume (lane_valid[lane] && lane_op[lane] == op_previous[lane]
-                  && a_index[lane] == a_previous[lane] && b_index[lane] == b_previous[lane]);
+                  && a_index[lane] == a_previous[lane] && b_index[lane] == b_previous[lane]
+                  && hint_valid[lane] == hint_valid_previous[lane]
+                  && hint[lane] == hint_previous[lane]);
         end
         assume (32'(a_index[lane]) < VERTICES && 32'(b_index[lane]) < VERTICES);
+        assume (hint[lane] < VERTEX_W'(VERTEX_MAX));
       end
       if (peel_held) assume (peel_valid && peel_index == peel_previous);
       assume (32'(peel_index) < VERTICES);
