@@ -319,10 +319,24 @@ listed below.
 
 ``active_delta`` is the change in the number of active clusters, so
 ``cq_grow`` keeps the running count without reading roots. A request
-waiting for ready is held stable. The peel port takes finds only. A union
-or boundary request whose ``a`` is not a member answers ``member`` low and
-changes nothing, and a defect request must name a non-member. ``defect`` in
-a response is the defect bit of ``a``.
+waiting for ready is held stable, its hint included. The peel port takes
+finds only and drives no hint. A union or boundary request whose ``a`` is
+not a member answers ``member`` low and changes nothing, and a defect
+request must name a non-member. ``defect`` in a response is the defect bit
+of ``a``.
+
+A lane request may carry a root hint (``hint_valid`` and ``hint`` in
+``cq_uf_req_t``). For a find, union or boundary request with ``hint_valid``
+set, the walk of side ``a`` starts at ``hint`` instead of at ``a``, and
+side ``b`` of a union never takes a hint. A hint must be a vertex that is
+or was in the same tree as ``a`` in the current decode. ``cq_grow`` takes
+it from ``root.root`` of a find response, or of the union that joined the
+vertex, and sends ``hint_valid`` 0 while it knows none. Because trees only
+merge within a decode, the walk from the hint ends at the root of ``a``,
+and the response of a hinted request follows the rules of this section
+except that ``member`` is 1 and ``defect`` is 0 and must not be used. A
+hinted walk shortens only the path above the hint. For every growth find,
+``root.root`` names the end vertex of the walk.
 
 Requests take effect in the order they are accepted. Requests accepted in
 one cycle take effect in ascending port order, lane 0 first and the peel
@@ -1072,8 +1086,9 @@ slots it forwards, and the walker assignment compares none.
    * - response of a growth find of pass ``s``
      - ``member``, ``defect`` and ``grow_active``, which is ``start_active``
        of the end word when it is tagged ``s`` and the activity of the root
-       otherwise. The root state fields are undefined when the end is a
-       tagged child, and ``cq_grow`` must not use them.
+       otherwise. ``root.root`` names the end vertex, also at a tagged
+       child. The other root state fields are undefined at a tagged child,
+       and ``cq_grow`` must not use them.
    * - path halving by a request of pass ``s``
      - A halving write that would skip a word tagged ``s`` is dropped. Every
        other halving write keeps the tag and start bit of the word it
@@ -1413,8 +1428,8 @@ union only.
      - A walker of the pool walks the operand.
    * - ``SIDE_DONE``
      - The walk has ended. The side holds the end vertex, its word, the
-       defect bit of the operand, whether the end vertex is still the
-       operand itself and whether the word carries the pass of the request.
+       defect bit of the start vertex, whether the end vertex is still the
+       start vertex and whether the word carries the pass of the request.
 
 An assignment cursor marks the first entry that may still have a waiting
 side. It is kept as an offset from the head, from 0 to ``UF_ENTRIES``, so
@@ -1521,8 +1536,11 @@ links.
    * - ``A+7``
      - The response is valid on the port.
 
-A walker reads the word of its cursor, halves the path, and takes a commit
-write to its cursor in place of a read still in flight. Its walk ends on the
+The start vertex of side ``a`` is the hint of a hinted request and ``a``
+otherwise, and the assignment takes it from the entry, so a hinted find on
+a live root answers in 7 cycles on an idle table and 4 more for every link
+above the hint. A walker reads the word of its cursor, halves the path, and
+takes a commit write to its cursor in place of a read still in flight. Its walk ends on the
 return of its last read, when the word is a live root or the operand is not
 a member. A growth find also ends on a child tagged with its pass, and the
 pass tag rules of section 6.5 apply to every walker and finished side. The
@@ -1705,8 +1723,8 @@ the lanes, clears it when a decode begins, together with ``G``, and drives
 it on ``cq_edge_if`` (``reach``). Each lane marks the responses to its union
 and boundary requests from its own request FIFO (``link_done``), the same
 mark that the collapse of section 6.6 reads. Find responses are left out,
-because a find that ends at a child tagged with its pass carries no root
-state. Every root state that a find could report was first returned by the
+because a find that ends at a child tagged with its pass names the child in
+``root.root`` and carries no other root state. Every root state that a find could report was first returned by the
 union or defect request that made it, so no bound is lost. ``R'`` never
 exceeds ``R = floor(G/2)``, by the argument of Decoding Algorithm section
 4.6. ``low_defect`` is kept by the root table operations as listed below and

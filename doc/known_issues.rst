@@ -41,7 +41,7 @@ The issues are summarized in the table below.
      - feature limited
      - none
    * - 4
-     - Root table below four requests per cycle and above 100,000 cells
+     - Root table below 3.6 hinted finds per cycle and above 100,000 cells
      - missed target and aim
      - none
    * - 5
@@ -123,11 +123,6 @@ The issues are summarized in the table below.
        first cycle after reset
      - departure from the architecture
      - none
-   * - 28
-     - Root hints of growth finds and the walk end at a tagged child not
-       built in the root table
-     - feature not built
-     - none
 
 1 Commit latency
 ----------------
@@ -204,29 +199,35 @@ depending on the distance.
 
 The root table accepts a request on every port in a cycle, but each link a
 find follows costs four cycles, and defects, unions and boundary requests
-commit one per cycle. Neither a shorter link nor two commits per cycle is
-built. With every port offering finds in every cycle, as in the root table
-testbench, the 32 entries fill, and finds run at 1.81 per cycle at d = 17.
-Walkers are offered from the cycle after acceptance (architecture section
-7.3), which costs 6.7 cycles of the mean decode at d = 17 and 0.1 % and 33.5
-with random weight classes against offers in the acceptance cycle, with up
-to 35 sides waiting for a walker (``make profile``, on the revision before
-the overlapped step).
+commit one per cycle. With every lane port offering hinted growth finds in
+every cycle on a forest of random clusters, 15 % of them with a stale hint,
+the table runs at 2.73 finds per cycle at d = 17 against 3.6
+(``uf_hint_rate_d17`` of the uf bench, listed in
+``dv/tests/known_failures.txt``). With half of the hints stale it runs at
+2.44, with unions and boundary requests mixed in at U/F 0.115 at 1.61
+finds per cycle, and beside peel finds at 1.96. Without hints, finds run at
+1.81 per cycle.
 
-One root table counts 175,041 generic cells at full size (``make unit-size
-TOP=cq_uf``), against 100,000 aimed for. The count is of the revision with
-the select trees of ``cq_uf_schedule``, before the pass tags widened the
-table word from 63 to 78 bits, and was not repeated. The only sizing
-counted below 100,000 cells, 12 walkers and 16 entries (91,170 cells),
-decodes longer in every condition of ``make profile``, 1,905.8 against
-1,809.5 cycles in the mean with random weight classes and 4,588 against
-4,211 at the 99.9th percentile, on the revision before the overlapped step.
-A pool of 16 walkers (141,232 cells) raised every mean as well. The sizing
-variants were made in copies of the design that are not kept in the
-repository, and none of them is built. In the full-size synthesis of this
-revision one root table maps to 271,082 cells without synthesis buffers,
-its SRAM macros included (graph X, ``make sta FLOW_VARIANT=units``,
-``syn/README.rst`` section 3.1).
+The rate is set by the entries in flight. A hinted find on a live root
+holds its entry for 6 cycles from acceptance to commit, the ports close
+above 27 of the 32 entries, and in-order commit lets a late find hold every
+entry behind it. A copy with 64 entries reached 3.56 finds per cycle, and
+one with eight hand-off ports instead of four stayed at 2.73. Neither is
+built, and the offer of walkers in the acceptance cycle was not taken
+because it puts acceptance on the assignment and bank path.
+
+One root table counts 226,058 generic cells at full size (``make
+unit-size TOP=cq_uf``), 221,835 before the hint fields were stored in the
+request table, against 100,000 aimed for. The pool stays at 24 walkers,
+because no smaller pool has been shown by ``make profile`` to keep the
+decode length. The only sizing counted below 100,000 cells, 12 walkers and
+16 entries (91,170 cells on an older revision), decoded longer in every
+condition of ``make profile``, 1,905.8 against 1,809.5 cycles in the mean
+with random weight classes and 4,588 against 4,211 at the 99.9th
+percentile. A pool of 16 walkers raised every mean as well. In the
+full-size synthesis of the revision before the hints, one root table maps
+to 271,082 cells without synthesis buffers, its SRAM macros included (graph
+X, ``make sta FLOW_VARIANT=units``, ``syn/README.rst`` section 3.1).
 
 5 Bounded root table proofs
 ---------------------------
@@ -529,30 +530,3 @@ full. The RTL keeps backpressure as the sticky BACKPRESSURE bit of
 low in the first cycle after reset as well (interface sections 3.3 and 9).
 The input takes beats from the second cycle after reset, which the test
 ``start_after_reset_d17`` of ``make test`` checks.
-
-28 Root Hints Not Built
------------------------
-
-Growth finds may carry a root hint (``hint_valid`` and ``hint`` of
-``cq_uf_req_t``), from which the walk of side ``a`` starts, and a growth
-find reports the end vertex of its walk in ``root.root``, also where the
-walk ends at a child tagged with its pass. The root table of this revision
-takes the hint fields but walks from ``a``, and reports no vertex at a
-tagged child. Its answers otherwise equal those of a hinted walk, so no
-record changes. The root table tests below fail on it and are listed in
-``dv/tests/known_failures.txt``.
-
-.. list-table:: Root table tests failing on the missing hint
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Test
-     - Result on this revision
-   * - ``uf_hint_latency``
-     - A find hinted at its root answers in 23 cycles at 4 links from
-       ``a``, against 7.
-   * - ``uf_hint_rate_d17``
-     - 2.02 hinted finds per cycle, against 3.6.
-   * - ``uf_hint_passes``, ``uf_hint_passes_full_rate``,
-       ``uf_hint_after_link``
-     - ``root.root`` reads 0 at a tagged child.
