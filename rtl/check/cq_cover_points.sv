@@ -89,7 +89,7 @@ module cq_cover_points
     input logic             [GRAPHS-1:0]                    grow_token_enable,
     input logic             [GRAPHS-1:0]                    grow_group_fire,
     input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_group_lanes,
-    input cq_vertex_t       [GRAPHS-1:0][   GROW_LANES-1:0] grow_group_vertex,
+    input cq_grow_vertex_t  [GRAPHS-1:0][   GROW_LANES-1:0] grow_group_vertex,
     input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_query_valid,
     input logic             [GRAPHS-1:0][   GROW_LANES-1:0] grow_event_lanes,
     input logic             [GRAPHS-1:0][       STEP_W-1:0] grow_steps,
@@ -448,7 +448,7 @@ module cq_cover_points
           end
           if (grow_group_fire[g] && grow_group_lanes[g][lane] && grow_group_lanes[g][lower]
               && adjacent(
-                  g, grow_group_vertex[g][lower], grow_group_vertex[g][lane]
+                  g, grow_group_vertex[g][lower].vertex, grow_group_vertex[g][lane].vertex
               )) begin
             group_neighbors[g] = 1'b1;
           end

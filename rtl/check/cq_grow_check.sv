@@ -47,25 +47,35 @@ module cq_grow_check
     input logic             [GROW_LANES-1:0] token_ready,
     input logic             [GROW_LANES-1:0] token_read,
     input logic             [GROW_LANES-1:0] token_last,
-    input cq_vertex_t       [GROW_LANES-1:0] token_vertex,
+    input cq_grow_vertex_t  [GROW_LANES-1:0] token_vertex,
     input cq_support_bank_t [GROW_LANES-1:0] token_bank,
     input cq_support_word_t [GROW_LANES-1:0] token_word,
     input logic             [GROW_LANES-1:0] result_valid,
     input logic             [GROW_LANES-1:0] result_last,
-    input cq_vertex_t       [GROW_LANES-1:0] result_vertex,
+    input cq_grow_vertex_t  [GROW_LANES-1:0] result_vertex,
 
     // popped groups
-    input logic                        sorted_valid,
-    input logic       [GROW_LANES-1:0] sorted_lanes,
-    input cq_vertex_t [GROW_LANES-1:0] sorted_vertex,
-    input logic                        dispatch_fire,
+    input logic                             sorted_valid,
+    input logic            [GROW_LANES-1:0] sorted_lanes,
+    input cq_grow_vertex_t [GROW_LANES-1:0] sorted_vertex,
+    input logic                             dispatch_fire,
 
     // requests as the lanes load them
-    input logic [GROW_LANES-1:0]             find_issue,
-    input logic [GROW_LANES-1:0]             link_issue,
-    input logic [GROW_LANES-1:0][PASS_W-1:0] issue_pass,
-    input logic [GROW_LANES-1:0]             result_event,
-    input logic [GROW_LANES-1:0]             event_push_lanes,
+    input logic [GROW_LANES-1:0]               find_issue,
+    input logic [GROW_LANES-1:0]               link_issue,
+    input logic [GROW_LANES-1:0][  PASS_W-1:0] issue_pass,
+    input logic [GROW_LANES-1:0][VERTEX_W-1:0] issue_vertex,
+    input logic [GROW_LANES-1:0]               issue_hint_valid,
+    input logic [GROW_LANES-1:0][VERTEX_W-1:0] issue_hint,
+
+    // responses as the lanes take them
+    input cq_uf_op_e [GROW_LANES-1:0]               rsp_op,
+    input logic      [GROW_LANES-1:0][VERTEX_W-1:0] rsp_vertex,
+    input logic      [GROW_LANES-1:0]               rsp_member,
+    input logic      [GROW_LANES-1:0]               rsp_joined,
+    input logic      [GROW_LANES-1:0][VERTEX_W-1:0] rsp_end,
+    input logic      [GROW_LANES-1:0]               result_event,
+    input logic      [GROW_LANES-1:0]               event_push_lanes,
 
     // queues
     input logic [           GROW_LANES-1:0]      boundary_push_valid,
@@ -403,7 +413,7 @@ module cq_grow_check
   for (genvar lane = 1; lane < GROW_LANES; lane++) begin : g_order
     group_ascending :
     assert property (sorted_valid && sorted_lanes[lane]
-        |-> sorted_vertex[lane-1].addr < sorted_vertex[lane].addr)
+        |-> sorted_vertex[lane-1].vertex.addr < sorted_vertex[lane].vertex.addr)
     else $error("lane %0d vertex not above lane %0d in its group", lane, lane - 1);
   end
 
@@ -670,7 +680,7 @@ module cq_grow_check
       $error(
           "lane %0d find of %0d carries pass %0d, its group was popped for pass %0d",
           lane,
-          sorted_vertex[lane].addr,
+          sorted_vertex[lane].vertex.addr,
           issue_pass[lane],
           group_owner[0].pass
       );
@@ -713,6 +723,72 @@ module cq_grow_check
           lane,
           issue_pass[lane],
           events_pass
+      );
+  end
+
+  // ===========================================================================
+  // Root hints
+  // ===========================================================================
+
+  // A vertex has no hint until its first find answers or it joins a cluster.
+  // From then on it must carry the end vertex of its last find, or the root
+  // after its join, which both lie in its own tree.
+  logic                hint_known   [VERTEX_MAX];
+  logic [VERTEX_W-1:0] hint_recorded[VERTEX_MAX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_start) begin
+      for (int vertex = 0; vertex < VERTEX_MAX; vertex++) hint_known[vertex] <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < GROW_LANES; lane++) begin
+        if (rsp_valid[lane] && (rsp_op[lane] == UF_FIND || (rsp_op[lane] == UF_UNION && rsp_joined[lane]))) begin
+          hint_known[rsp_vertex[lane]]    <= 1'b1;
+          hint_recorded[rsp_vertex[lane]] <= rsp_end[lane];
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < GROW_LANES; lane++) begin : g_hint
+    // Every popped vertex is a member, so a hint paired with the wrong vertex
+    // shows up here as well as in the records
+    find_answer_member :
+    assert property (rsp_valid[lane] && rsp_op[lane] == UF_FIND |-> rsp_member[lane])
+    else $error("lane %0d find of %0d answered as a non-member", lane, rsp_vertex[lane]);
+
+    find_hint_after_answer :
+    assert property (find_issue[lane] |-> issue_hint_valid[lane] == hint_known[issue_vertex[lane]])
+    else
+      $error(
+          "lane %0d find of %0d has hint_valid %0d, its hint is %0s",
+          lane,
+          issue_vertex[lane],
+          issue_hint_valid[lane],
+          hint_known[issue_vertex[lane]] ? "known" : "not known"
+      );
+
+    find_hint_paired :
+    assert property (find_issue[lane] && issue_hint_valid[lane]
+        |-> issue_hint[lane] == hint_recorded[issue_vertex[lane]])
+    else
+      $error(
+          "lane %0d find of %0d carries hint %0d, its last answer named %0d",
+          lane,
+          issue_vertex[lane],
+          issue_hint[lane],
+          hint_recorded[issue_vertex[lane]]
+      );
+
+    link_hint_paired :
+    assert property (link_issue[lane] |-> issue_hint_valid[lane] == hint_known[issue_vertex[lane]]
+        && (!issue_hint_valid[lane] || issue_hint[lane] == hint_recorded[issue_vertex[lane]]))
+    else
+      $error(
+          "lane %0d link from %0d carries hint %0d (valid %0d), not the hint of its vertex",
+          lane,
+          issue_vertex[lane],
+          issue_hint[lane],
+          issue_hint_valid[lane]
       );
   end
 
@@ -886,6 +962,54 @@ bind cq_grow cq_grow_check #(
       u_datapath.g_lane[2].u_lane.req_next.pass,
       u_datapath.g_lane[1].u_lane.req_next.pass,
       u_datapath.g_lane[0].u_lane.req_next.pass
+    }),
+    .issue_vertex({
+      u_datapath.g_lane[3].u_lane.req_next.a.addr,
+      u_datapath.g_lane[2].u_lane.req_next.a.addr,
+      u_datapath.g_lane[1].u_lane.req_next.a.addr,
+      u_datapath.g_lane[0].u_lane.req_next.a.addr
+    }),
+    .issue_hint_valid({
+      u_datapath.g_lane[3].u_lane.req_next.hint_valid,
+      u_datapath.g_lane[2].u_lane.req_next.hint_valid,
+      u_datapath.g_lane[1].u_lane.req_next.hint_valid,
+      u_datapath.g_lane[0].u_lane.req_next.hint_valid
+    }),
+    .issue_hint({
+      u_datapath.g_lane[3].u_lane.req_next.hint,
+      u_datapath.g_lane[2].u_lane.req_next.hint,
+      u_datapath.g_lane[1].u_lane.req_next.hint,
+      u_datapath.g_lane[0].u_lane.req_next.hint
+    }),
+    .rsp_op({
+      u_datapath.g_lane[3].u_lane.request_pop_data.op,
+      u_datapath.g_lane[2].u_lane.request_pop_data.op,
+      u_datapath.g_lane[1].u_lane.request_pop_data.op,
+      u_datapath.g_lane[0].u_lane.request_pop_data.op
+    }),
+    .rsp_vertex({
+      u_datapath.g_lane[3].u_lane.request_pop_data.vertex.addr,
+      u_datapath.g_lane[2].u_lane.request_pop_data.vertex.addr,
+      u_datapath.g_lane[1].u_lane.request_pop_data.vertex.addr,
+      u_datapath.g_lane[0].u_lane.request_pop_data.vertex.addr
+    }),
+    .rsp_member({
+      uf_if.lane_rsp[3].member,
+      uf_if.lane_rsp[2].member,
+      uf_if.lane_rsp[1].member,
+      uf_if.lane_rsp[0].member
+    }),
+    .rsp_joined({
+      uf_if.lane_rsp[3].joined,
+      uf_if.lane_rsp[2].joined,
+      uf_if.lane_rsp[1].joined,
+      uf_if.lane_rsp[0].joined
+    }),
+    .rsp_end({
+      uf_if.lane_rsp[3].root.root,
+      uf_if.lane_rsp[2].root.root,
+      uf_if.lane_rsp[1].root.root,
+      uf_if.lane_rsp[0].root.root
     }),
     .result_event(u_datapath.result_event),
     .event_push_lanes(u_datapath.event_push_lanes),

@@ -92,17 +92,68 @@ module cq_grow_datapath
   typedef logic [VERTEX_COUNT_W-1:0] vertex_count_t;
 
   typedef struct packed {
-    logic           boundary;
-    cq_vertex_t     a;
-    cq_vertex_t     b;
-    cq_local_edge_e index;
+    logic            boundary;
+    cq_grow_vertex_t a;
+    cq_vertex_t      b;
+    cq_local_edge_e  index;
   } event_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic [GROW_LANES-1:0]       lanes;
-    cq_vertex_t [GROW_LANES-1:0] vertex;
+    logic                             valid;
+    logic [GROW_LANES-1:0]            lanes;
+    cq_grow_vertex_t [GROW_LANES-1:0] vertex;
   } vertex_group_t;
+
+  // Fusion store word. A union needs only the address of a and a boundary
+  // event has no b, so the hint of a takes the bits left over and the word
+  // keeps the width it had without hints.
+  localparam int HintWidth = 1 + VERTEX_W;
+  localparam int VertexRestWidth = $bits(cq_vertex_t) - VERTEX_W;
+
+  typedef struct packed {
+    logic           boundary;
+    cq_vertex_t     first;
+    cq_vertex_t     second;
+    cq_local_edge_e index;
+  } event_word_t;
+
+  if (VertexRestWidth < HintWidth) begin : g_hint_guard
+    $error("the fusion store word has no room for the hint of a union");
+  end
+
+  function automatic event_word_t pack_event(input event_t fusion);
+    event_word_t word;
+    word.boundary = fusion.boundary;
+    word.index    = fusion.index;
+    if (fusion.boundary) begin
+      word.first  = fusion.a.vertex;
+      word.second = {($bits(cq_vertex_t) - HintWidth)'(0), fusion.a.hint_valid, fusion.a.hint};
+    end else begin
+      word.first  = {VertexRestWidth'({fusion.a.hint_valid, fusion.a.hint}), fusion.a.vertex.addr};
+      word.second = fusion.b;
+    end
+    return word;
+  endfunction
+
+  // The layer, row and column of a are left zero in a union, which the root
+  // table does not read
+  function automatic event_t unpack_event(input event_word_t word);
+    event_t                 fusion;
+    logic   [HintWidth-1:0] hint;
+    fusion          = '0;
+    fusion.boundary = word.boundary;
+    fusion.index    = word.index;
+    if (word.boundary) begin
+      fusion.a.vertex = word.first;
+      hint            = word.second[HintWidth-1:0];
+    end else begin
+      fusion.a.vertex.addr = word.first.addr;
+      fusion.b             = word.second;
+      hint                 = word.first[VERTEX_W+:HintWidth];
+    end
+    {fusion.a.hint_valid, fusion.a.hint} = hint;
+    return fusion;
+  endfunction
 
   typedef struct packed {
     logic                    valid;
@@ -127,7 +178,7 @@ module cq_grow_datapath
   logic             [GROW_LANES-1:0]               lane_link_ready;
   logic             [GROW_LANES-1:0]               lane_link_done;
   logic             [GROW_LANES-1:0]               lane_links_answered;
-  cq_vertex_t       [GROW_LANES-1:0]               lane_joined_vertex;
+  cq_grow_vertex_t  [GROW_LANES-1:0]               lane_joined_vertex;
   logic             [GROW_LANES-1:0]               lane_front_idle;
   logic             [GROW_LANES-1:0]               lane_requests_idle;
   logic             [GROW_LANES-1:0]               lane_request_held;
@@ -138,7 +189,7 @@ module cq_grow_datapath
   logic             [GROW_LANES-1:0]               token_read;
   logic             [GROW_LANES-1:0]               token_last;
   logic             [GROW_LANES-1:0]               token_keep;
-  cq_vertex_t       [GROW_LANES-1:0]               token_vertex;
+  cq_grow_vertex_t  [GROW_LANES-1:0]               token_vertex;
   cq_local_edge_e   [GROW_LANES-1:0]               token_index;
   logic             [GROW_LANES-1:0]               token_boundary;
   logic             [GROW_LANES-1:0]               token_dead;
@@ -150,7 +201,7 @@ module cq_grow_datapath
   logic             [GROW_LANES-1:0]               result_valid;
   logic             [GROW_LANES-1:0]               result_last;
   logic             [GROW_LANES-1:0]               result_keep;
-  cq_vertex_t       [GROW_LANES-1:0]               result_vertex;
+  cq_grow_vertex_t  [GROW_LANES-1:0]               result_vertex;
   logic             [GROW_LANES-1:0]               result_event;
   logic             [GROW_LANES-1:0]               result_boundary;
   cq_vertex_t       [GROW_LANES-1:0]               result_neighbor;
@@ -158,16 +209,18 @@ module cq_grow_datapath
 
   logic             [GROW_LANES-1:0]               boundary_push_valid;
   logic                                            boundary_push_ready;
-  cq_vertex_t       [GROW_LANES-1:0]               boundary_push_data;
+  cq_grow_vertex_t  [GROW_LANES-1:0]               boundary_push_data;
   logic             [GROW_LANES-1:0]               boundary_pop_valid;
   logic             [GROW_LANES-1:0]               boundary_pop_ready;
-  cq_vertex_t       [GROW_LANES-1:0]               boundary_pop_data;
+  cq_grow_vertex_t  [GROW_LANES-1:0]               boundary_pop_data;
 
   logic             [GROW_LANES-1:0]               event_push_lanes;
   event_t           [GROW_LANES-1:0]               event_push_data;
   logic             [GROW_LANES-1:0]               event_pop_valid;
   logic             [GROW_LANES-1:0]               event_pop_ready;
   event_t           [GROW_LANES-1:0]               event_pop_data;
+  event_word_t      [GROW_LANES-1:0]               event_push_word;
+  event_word_t      [GROW_LANES-1:0]               event_pop_word;
 
   // ===========================================================================
   // Vertex dispatch
@@ -176,24 +229,24 @@ module cq_grow_datapath
   // Popped groups wait in a two-entry buffer, so the pop depends on its
   // registered count only and not on the lanes. The sort network has a stage
   // of its own behind it.
-  localparam int GroupWidth = GROW_LANES + GROW_LANES * $bits(cq_vertex_t);
+  localparam int GroupWidth = GROW_LANES + GROW_LANES * $bits(cq_grow_vertex_t);
   localparam int LinkWidth = GROW_LANES + GROW_LANES * $bits(event_t);
 
-  vertex_group_t                  popped;
-  vertex_group_t                  sorted;
-  cq_vertex_t    [GROW_LANES-1:0] sort_vertex;
-  logic          [GROW_LANES-1:0] vertex_room;
-  logic                           dispatch_ok;
-  logic                           dispatch_fire;
-  logic                           sorted_free;
-  logic                           popped_room;
+  vertex_group_t                    popped;
+  vertex_group_t                    sorted;
+  cq_grow_vertex_t [GROW_LANES-1:0] sort_vertex;
+  logic            [GROW_LANES-1:0] vertex_room;
+  logic                             dispatch_ok;
+  logic                             dispatch_fire;
+  logic                             sorted_free;
+  logic                             popped_room;
 
   // The popped buffer is bounded by its own push_ready, and its count is
   // only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [           1:0] popped_count;
+  logic            [           1:0] popped_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [           1:0] linking_count;
+  logic            [           1:0] linking_count;
 
   assign dispatch_ok     = ((lane_pop_ready & vertex_room & sorted.lanes) == sorted.lanes);
   assign lane_load_ready = lane_load_room & vertex_room;
@@ -226,13 +279,13 @@ module cq_grow_datapath
 
   // Optimal network for four keys, an empty slot sorting last
   always_comb begin
-    logic       [GROW_LANES-1:0][VERTEX_W:0] key;
-    cq_vertex_t [GROW_LANES-1:0]             item;
-    int                                      pairs[5][2];
+    logic            [GROW_LANES-1:0][VERTEX_W:0] key;
+    cq_grow_vertex_t [GROW_LANES-1:0]             item;
+    int                                           pairs[5][2];
 
     pairs = '{'{0, 1}, '{2, 3}, '{0, 2}, '{1, 3}, '{1, 2}};
     for (int lane = 0; lane < GROW_LANES; lane++) begin
-      key[lane]  = {!popped.lanes[lane], popped.vertex[lane].addr};
+      key[lane]  = {!popped.lanes[lane], popped.vertex[lane].vertex.addr};
       item[lane] = popped.vertex[lane];
     end
     for (int pair = 0; pair < 5; pair++) begin
@@ -310,10 +363,10 @@ module cq_grow_datapath
     logic clear_so_far;
     clear_so_far = 1'b1;
     for (int lane = 0; lane < GROW_LANES; lane++) begin
-      pop_clear[lane] = (floor_t'(event_pop_data[lane].a.addr) < release_floor)
+      pop_clear[lane] = (floor_t'(event_pop_data[lane].a.vertex.addr) < release_floor)
           && (event_pop_data[lane].boundary
               || (floor_t'(event_pop_data[lane].b.addr) < release_floor));
-      push_released[lane] = (floor_t'(result_vertex[lane].addr) < release_floor)
+      push_released[lane] = (floor_t'(result_vertex[lane].vertex.addr) < release_floor)
           && (result_boundary[lane] || (floor_t'(result_neighbor[lane].addr) < release_floor));
       clear_so_far = clear_so_far && pop_clear[lane];
       pop_released[lane] = clear_so_far;
@@ -514,18 +567,18 @@ module cq_grow_datapath
   // Result order
   // ===========================================================================
 
-  logic                        vertex_out_valid;
-  logic       [GROW_LANES-1:0] vertex_out_push;
-  cq_vertex_t [GROW_LANES-1:0] vertex_out_data;
-  logic                        vertex_out_ready;
-  logic                        vertex_empty;
-  logic                        join_out_valid;
-  logic       [GROW_LANES-1:0] join_out_push;
-  cq_vertex_t [GROW_LANES-1:0] join_out_data;
-  logic                        join_out_ready;
+  logic                             vertex_out_valid;
+  logic            [GROW_LANES-1:0] vertex_out_push;
+  cq_grow_vertex_t [GROW_LANES-1:0] vertex_out_data;
+  logic                             vertex_out_ready;
+  logic                             vertex_empty;
+  logic                             join_out_valid;
+  logic            [GROW_LANES-1:0] join_out_push;
+  cq_grow_vertex_t [GROW_LANES-1:0] join_out_data;
+  logic                             join_out_ready;
 
   cq_grow_collect #(
-      .WIDTH($bits(cq_vertex_t)),
+      .WIDTH($bits(cq_grow_vertex_t)),
       .LANES(GROW_LANES),
       .DEPTH(CollectDepth)
   ) u_vertex_collect (
@@ -546,7 +599,7 @@ module cq_grow_datapath
   );
 
   cq_grow_collect #(
-      .WIDTH($bits(cq_vertex_t)),
+      .WIDTH($bits(cq_grow_vertex_t)),
       .LANES(GROW_LANES),
       .DEPTH(CollectDepth)
   ) u_join_collect (
@@ -593,7 +646,7 @@ module cq_grow_datapath
   assign join_out_ready   = !survivor_ready && boundary_push_ready;
 
   cq_grow_wide_queue #(
-      .WIDTH($bits(cq_vertex_t)),
+      .WIDTH($bits(cq_grow_vertex_t)),
       .DEPTH(VERTEX_MAX),
       .LANES(GROW_LANES)
   ) u_boundary (
@@ -627,8 +680,15 @@ module cq_grow_datapath
   assign event_push_lanes = bypass ? '0 : result_event;
   assign event_push_valid = |event_push_lanes;
 
+  always_comb begin
+    for (int lane = 0; lane < GROW_LANES; lane++) begin
+      event_push_word[lane] = pack_event(event_push_data[lane]);
+      event_pop_data[lane]  = unpack_event(event_pop_word[lane]);
+    end
+  end
+
   cq_grow_wide_queue #(
-      .WIDTH($bits(event_t)),
+      .WIDTH($bits(event_word_t)),
       .DEPTH(EVENT_DEPTH),
       .LANES(GROW_LANES)
   ) u_event (
@@ -637,10 +697,10 @@ module cq_grow_datapath
       .clear     (1'b0),
       .push_valid(event_push_lanes),
       .push_ready(event_push_ready),
-      .push_data (event_push_data),
+      .push_data (event_push_word),
       .pop_valid (event_pop_valid),
       .pop_ready (event_pop_ready),
-      .pop_data  (event_pop_data),
+      .pop_data  (event_pop_word),
       .count     (event_count)
   );
 

@@ -21,26 +21,27 @@ module cq_grow_lane
     output logic       load_ready,
 
     // vertices popped for this lane
-    input  logic       pop_valid,
-    input  cq_vertex_t pop_vertex,
-    output logic       pop_ready,
+    input  logic            pop_valid,
+    input  cq_grow_vertex_t pop_vertex,
+    output logic            pop_ready,
 
     // fusion and boundary events
-    input  logic           link_valid,
-    input  logic           link_boundary,
-    input  cq_vertex_t     link_a,
-    input  cq_vertex_t     link_b,
-    input  cq_local_edge_e link_index,
-    output logic           link_ready,
-    output logic           link_done,
-    output logic           links_answered,
+    input  logic            link_valid,
+    input  logic            link_boundary,
+    input  cq_grow_vertex_t link_a,
+    input  cq_vertex_t      link_b,
+    input  cq_local_edge_e  link_index,
+    output logic            link_ready,
+    output logic            link_done,
+    output logic            links_answered,
 
     // root table port
     output logic       uf_valid,
     input  logic       uf_ready,
     output cq_uf_req_t uf_req,
     input  logic       uf_rsp_valid,
-    // Growth reads only the activity, the join flag and the delta
+    // Growth reads only the activity, the end vertex, the join flag and the
+    // delta
     /* verilator lint_off UNUSEDSIGNAL */
     input  cq_uf_rsp_t uf_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,10 +53,10 @@ module cq_grow_lane
     input  cq_edge_list_t graph_edges,
 
     // response effects
-    output logic              delta_valid,
-    output logic signed [2:0] delta,
-    output logic              joined_valid,
-    output cq_vertex_t        joined_vertex,
+    output logic                  delta_valid,
+    output logic signed     [2:0] delta,
+    output logic                  joined_valid,
+    output cq_grow_vertex_t       joined_vertex,
 
     // edge tokens in pop order
     output logic                            token_valid,
@@ -63,7 +64,7 @@ module cq_grow_lane
     output logic                            token_read,
     output logic                            token_last,
     output logic                            token_keep,
-    output cq_vertex_t                      token_vertex,
+    output cq_grow_vertex_t                 token_vertex,
     output cq_local_edge_e                  token_index,
     output logic                            token_boundary,
     output logic                            token_dead,
@@ -167,17 +168,21 @@ module cq_grow_lane
     end else if (find_pop) begin
       req_load                 = 1'b1;
       req_next.op              = UF_FIND;
-      req_next.a               = pop_vertex;
+      req_next.a               = pop_vertex.vertex;
       req_next.pass            = find_pass;
+      req_next.hint_valid      = pop_vertex.hint_valid;
+      req_next.hint            = pop_vertex.hint;
       request_push_data.op     = UF_FIND;
-      request_push_data.vertex = pop_vertex;
+      request_push_data.vertex = pop_vertex.vertex;
     end else if (link_take) begin
       req_load                 = 1'b1;
       req_next.op              = link_boundary ? UF_BOUNDARY : UF_UNION;
-      req_next.a               = link_a;
+      req_next.a               = link_a.vertex;
       req_next.b               = link_b;
       req_next.edge_index      = link_index;
       req_next.pass            = link_pass;
+      req_next.hint_valid      = link_a.hint_valid;
+      req_next.hint            = link_a.hint;
       request_push_data.op     = req_next.op;
       request_push_data.vertex = link_b;
     end
@@ -233,7 +238,11 @@ module cq_grow_lane
   assign delta_valid = uf_rsp_valid;
   assign delta = uf_rsp.active_delta;
   assign joined_valid = uf_rsp_valid && (request_pop_data.op == UF_UNION) && uf_rsp.joined;
-  assign joined_vertex = request_pop_data.vertex;
+  assign joined_vertex = '{
+          hint_valid: 1'b1,
+          hint: uf_rsp.root.root,
+          vertex: request_pop_data.vertex
+      };
   assign link_done = rsp_link;
 
   // Defects, unions and boundaries still to be answered. The step tail ends
@@ -258,29 +267,43 @@ module cq_grow_lane
 
   // Popped vertices wait here in pop order. The query pointer sends the
   // active ones to the graph, and the head turns each into edge tokens.
-  cq_vertex_t                       ring_vertex      [RingDepth];
-  logic                             ring_active      [RingDepth];
-  ring_index_t                      ring_head;
-  ring_index_t                      ring_query;
-  ring_index_t                      ring_tail;
-  ring_count_t                      ring_considered;
-  logic                             ring_push;
-  cq_vertex_t                       ring_push_vertex;
-  logic                             ring_push_active;
-  logic                             ring_pop;
-  logic                             query_step;
-  logic                             query_issue;
-  logic        [  PendCountWidth:0] graph_in_flight;
-  logic                             graph_credit;
-  logic                             query_valid_q;
-  cq_vertex_t                       query_vertex_q;
-  logic        [PendCountWidth-1:0] pend_count;
+  cq_grow_vertex_t                      ring_vertex      [RingDepth];
+  logic                                 ring_active      [RingDepth];
+  ring_index_t                          ring_head;
+  ring_index_t                          ring_query;
+  ring_index_t                          ring_tail;
+  ring_count_t                          ring_considered;
+  logic                                 ring_push;
+  cq_grow_vertex_t                      ring_push_vertex;
+  logic                                 ring_push_active;
+  logic                                 ring_pop;
+  logic                                 query_step;
+  logic                                 query_issue;
+  logic            [  PendCountWidth:0] graph_in_flight;
+  logic                                 graph_credit;
+  logic                                 query_valid_q;
+  cq_vertex_t                           query_vertex_q;
+  logic            [PendCountWidth-1:0] pend_count;
 
   // A flush drops the finds of a pass that will not run. No find answers
   // while the defects load, so a defect never meets an answer here.
   assign ring_push = (scan_pop || load_take || rsp_find) && !flush;
-  assign ring_push_vertex = scan_pop ? pop_vertex
-      : (load_take ? load_vertex : request_pop_data.vertex);
+  // A found vertex takes the end of its walk as hint, which lies in its own
+  // tree. A defect has none until its first find answers.
+  always_comb begin
+    if (scan_pop) begin
+      ring_push_vertex = pop_vertex;
+    end else if (load_take) begin
+      ring_push_vertex = '{hint_valid: 1'b0, hint: '0, vertex: load_vertex};
+    end else begin
+      ring_push_vertex = '{
+          hint_valid: 1'b1,
+          hint: uf_rsp.root.root,
+          vertex: request_pop_data.vertex
+      };
+    end
+  end
+
   assign ring_push_active = scan_pop || load_take || rsp_active;
 
   assign graph_credit = ((PendCountWidth + 1)'(pend_count) + graph_in_flight
@@ -322,20 +345,20 @@ module cq_grow_lane
       ring_active[ring_tail] <= ring_push_active;
     end
     if (query_issue) begin
-      query_vertex_q <= ring_vertex[ring_query];
+      query_vertex_q <= ring_vertex[ring_query].vertex;
     end
   end
 
 `ifdef VERILATOR
   // Random start words, as in cq_sram_2p
   initial begin
-    longint unsigned                        stream;
-    logic            [$bits(cq_vertex_t):0] value;
+    longint unsigned                             stream;
+    logic            [$bits(cq_grow_vertex_t):0] value;
     stream = cq_sim_pkg::start_stream($sformatf("%m.ring_vertex"));
     for (int entry = 0; entry < RingDepth; entry++) begin
       value              = ($bits(value))'(cq_sim_pkg::start_word(stream, entry, $bits(value)));
-      ring_vertex[entry] = value[$bits(cq_vertex_t)-1:0];
-      ring_active[entry] = value[$bits(cq_vertex_t)];
+      ring_vertex[entry] = value[$bits(cq_grow_vertex_t)-1:0];
+      ring_active[entry] = value[$bits(cq_grow_vertex_t)];
     end
   end
 `endif

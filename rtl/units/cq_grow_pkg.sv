@@ -1,5 +1,5 @@
 // =============================================================================
-// cq_grow_pkg.sv  Support table bank map and growth sizes
+// cq_grow_pkg.sv  Support table bank map and growth types
 // =============================================================================
 
 package cq_grow_pkg;
@@ -19,6 +19,15 @@ package cq_grow_pkg;
 
   typedef logic [SUPPORT_BANK_W-1:0] cq_support_bank_t;
   typedef logic [SUPPORT_WORD_W-1:0] cq_support_word_t;
+
+  // ---------------------------------------------------------------------------
+  // Vertices with their root hint
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                hint_valid;
+    logic [VERTEX_W-1:0] hint;
+    cq_vertex_t          vertex;
+  } cq_grow_vertex_t;
 
   // ---------------------------------------------------------------------------
   // Steps per pass

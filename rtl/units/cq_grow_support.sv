@@ -26,7 +26,7 @@ module cq_grow_support
     input  logic             [GROW_LANES-1:0]               token_read,
     input  logic             [GROW_LANES-1:0]               token_last,
     input  logic             [GROW_LANES-1:0]               token_keep,
-    input  cq_vertex_t       [GROW_LANES-1:0]               token_vertex,
+    input  cq_grow_vertex_t  [GROW_LANES-1:0]               token_vertex,
     input  cq_local_edge_e   [GROW_LANES-1:0]               token_index,
     input  logic             [GROW_LANES-1:0]               token_boundary,
     input  logic             [GROW_LANES-1:0]               token_dead,
@@ -40,14 +40,14 @@ module cq_grow_support
     output cq_pass_steps_t need,
 
     // results, in token order within each lane
-    output logic           [GROW_LANES-1:0] result_valid,
-    output logic           [GROW_LANES-1:0] result_last,
-    output logic           [GROW_LANES-1:0] result_keep,
-    output cq_vertex_t     [GROW_LANES-1:0] result_vertex,
-    output logic           [GROW_LANES-1:0] result_event,
-    output logic           [GROW_LANES-1:0] result_boundary,
-    output cq_vertex_t     [GROW_LANES-1:0] result_neighbor,
-    output cq_local_edge_e [GROW_LANES-1:0] result_index,
+    output logic            [GROW_LANES-1:0] result_valid,
+    output logic            [GROW_LANES-1:0] result_last,
+    output logic            [GROW_LANES-1:0] result_keep,
+    output cq_grow_vertex_t [GROW_LANES-1:0] result_vertex,
+    output logic            [GROW_LANES-1:0] result_event,
+    output logic            [GROW_LANES-1:0] result_boundary,
+    output cq_vertex_t      [GROW_LANES-1:0] result_neighbor,
+    output cq_local_edge_e  [GROW_LANES-1:0] result_index,
 
     // full-edge lookups of one vertex, taken whenever lookup_valid is high
     input  logic                               lookup_valid,
@@ -98,15 +98,15 @@ module cq_grow_support
   } bank_stage_t;
 
   typedef struct packed {
-    logic           valid;
-    logic           read;
-    logic           scan;
-    logic           last;
-    logic           keep;
-    cq_vertex_t     vertex;
-    cq_local_edge_e index;
-    logic           boundary;
-    cq_vertex_t     neighbor;
+    logic            valid;
+    logic            read;
+    logic            scan;
+    logic            last;
+    logic            keep;
+    cq_grow_vertex_t vertex;
+    cq_local_edge_e  index;
+    logic            boundary;
+    cq_vertex_t      neighbor;
   } lane_stage_t;
 
   typedef struct packed {
