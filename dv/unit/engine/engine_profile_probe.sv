@@ -38,7 +38,8 @@ module engine_profile_probe
     input int peel_state,
     input int peel_retire,
     input int final_layers,
-    input int commit_layers
+    input int commit_layers,
+    input int lane_wait
   );
 
   import "DPI-C" function void cq_profile_walkers(
@@ -76,6 +77,20 @@ module engine_profile_probe
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Lanes waiting on the root table
+  // ---------------------------------------------------------------------------
+  // A lane waits while it holds a request that the root table has not
+  // accepted, or while a find it has sent is not yet answered
+  logic [GRAPHS-1:0][GROW_LANES-1:0] finds_out;
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_find_graph
+    for (genvar l = 0; l < GROW_LANES; l++) begin : g_find_lane
+      assign finds_out[g][l] =
+          engine_wrap.g_engine[g].u_grow.u_datapath.g_lane[l].u_lane.finds_in_flight != '0;
+    end
+  end
+
   // Calls are made only under +profile, so the regression runs without them
   bit enabled;
 
@@ -92,7 +107,8 @@ module engine_profile_probe
                          int'(|lane_valid[g] && !(|lane_ready[g])), int'(uf_count[g]),
                          int'(uf_commits[g]), int'(uf_head_valid[g]), int'(uf_head_ready[g]),
                          int'(peel_state[g]), int'(peel_retire[g]), int'(final_layers[g]),
-                         int'(commit_layers[g]));
+                         int'(commit_layers[g]),
+                         int'(|((lane_valid[g] & ~lane_ready[g]) | finds_out[g])));
       end
     end
   end

@@ -1230,6 +1230,7 @@ struct DecodeCycles {
   uint64_t                first_release   = 0;
   int                     layers_at_retire = 0;
   uint64_t                peel_end    = 0;
+  uint64_t                lane_wait   = 0;
 };
 
 struct TableLoad {
@@ -1442,7 +1443,7 @@ void profile_walkers(int graph, int walking, int finished, int starts, int waiti
 
 void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
                    int uf_count, int uf_commits, int uf_head_valid, int uf_head_ready, int peel_state,
-                   int peel_retire, int final_layers, int commit_layers) {
+                   int peel_retire, int final_layers, int commit_layers, int lane_wait) {
   if (!profile_on || graph != profile_graph) return;
   DecodeCycles& decode = profile_decode;
   TableLoad&    table  = profile_table;
@@ -1501,6 +1502,7 @@ void profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int r
 
   // root table while growing
   if (grow_state >= GROW_LOAD && grow_state <= GROW_SCAN) {
+    if (lane_wait) decode.lane_wait++;
     if (table.histogram.size() <= static_cast<size_t>(uf_count)) table.histogram.resize(uf_count + 1, 0);
     table.histogram[uf_count]++;
     table.cycles++;
@@ -1729,6 +1731,7 @@ struct DecodeFigures {
   uint64_t spread       = 0;
   uint64_t early_layers = 0;
   uint64_t peel_run     = 0;
+  uint64_t lane_wait    = 0;
   StepCycles sum;
   uint64_t save_two_commits = 0;
   uint64_t save_short_finds = 0;
@@ -1744,6 +1747,7 @@ DecodeFigures summarize(const DecodeCycles& decode, const Observed& seen) {
   figures.steps    = seen.steps;
   figures.passes   = static_cast<int>(decode.steps.size());
   figures.peel_run = decode.peel_run;
+  figures.lane_wait = decode.lane_wait;
   figures.tail     = decode.released && decode.release > decode.last_retire ? decode.release - decode.last_retire : 0;
   figures.sum.check = decode.first_check;
   figures.spread    = decode.released && decode.first_release ? decode.release - decode.first_release : 0;
@@ -1898,6 +1902,7 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     figure("pass, popping", [](const DecodeFigures& row) { return row.sum.issue; });
     figure("pass, after the last pop", [](const DecodeFigures& row) { return row.sum.drain; });
     figure("fence state", [](const DecodeFigures& row) { return row.sum.unions(); });
+    figure("a lane waits on the root table", [](const DecodeFigures& row) { return row.lane_wait; });
     figure("drain state", [](const DecodeFigures& row) { return row.sum.check; });
     figure("recovery scan", [](const DecodeFigures& row) { return row.sum.scan; });
     figure("fence and drain, commit", [](const DecodeFigures& row) { return row.sum.commits(); });
@@ -2139,9 +2144,9 @@ void cq_profile_fence(int graph, int grow_state, int causes, int tokens, int idl
 // Called by engine_profile_probe in every cycle under +profile
 void cq_profile_cycle(int graph, int grow_state, int pass_issuing, int fills, int requests, int request_blocked,
                       int uf_count, int uf_commits, int uf_head_valid, int uf_head_ready, int peel_state,
-                      int peel_retire, int final_layers, int commit_layers) {
+                      int peel_retire, int final_layers, int commit_layers, int lane_wait) {
   profile_cycle(graph, grow_state, pass_issuing, fills, requests, request_blocked, uf_count, uf_commits,
-                uf_head_valid, uf_head_ready, peel_state, peel_retire, final_layers, commit_layers);
+                uf_head_valid, uf_head_ready, peel_state, peel_retire, final_layers, commit_layers, lane_wait);
 }
 
 // -----------------------------------------------------------------------------
