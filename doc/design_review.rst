@@ -734,3 +734,81 @@ from the proposal's text.
      - The readers in ``cq_cover_points`` were checked, and none assumes
        the lowest free walker is taken.
      - ``make coverage``
+
+8 Root Hint Review
+------------------
+
+The root hints of the growth finds were reviewed against the specification
+and the architecture before their RTL was written. Each vertex of a
+boundary list and each union that ``cq_grow`` sends carries the root that
+the last response named for it, and the root table starts the walk of side
+a at that vertex (architecture sections 3.5 and 7.3). The reviewer worked
+the same-tree argument and the pass tags through and found them sound. The
+faults below were shown with a case worked from the proposal's text.
+
+.. list-table:: Root hint findings
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 67
+     - The rate claimed for hinted finds did not follow from the sizes. With
+       32 entries and a hinted find holding its entry for 6 cycles from
+       acceptance to commit, the in-order commit lets one stale hint or bank
+       conflict hold every entry behind it, so four finds per cycle cannot
+       be sustained.
+     - major
+     - None in the hint itself. The rate is measured and printed, and the
+       miss is listed (known issue 4).
+     - ``uf_hint_rate_d17`` and its mixed, stale and peel variants of the
+       root table bench
+   * - 68
+     - The proposal cut the walker pool because most finds would take one
+       read. A walker is held for about 5 cycles per find, so four finds per
+       cycle keep about 20 walkers busy, and a smaller pool would throttle
+       the rate it aims at.
+     - major
+     - The pool stays at 24 walkers until ``make profile`` shows a smaller
+       one to keep the decode length.
+     - ``make profile``, ``make unit-size TOP=cq_uf``
+   * - 69
+     - Unions and boundary requests of a popped vertex would walk from the
+       operand while the find of the same vertex had just named its root,
+       so the walks of unions stayed as long as before.
+     - major
+     - The hint applies to side a of finds, unions and boundary requests
+       alike, and ``cq_grow`` carries the hint of the popped vertex with
+       its union.
+     - assertions ``find_hint_paired`` and ``link_hint_paired`` of
+       ``cq_grow_check``
+   * - 70
+     - The hint widens the lane FIFO and boundary list words of ``cq_grow``
+       (a list word from 28 to 42 bits), which the area figures of the
+       proposal left out.
+     - major
+     - The new RAM shapes are listed and the unit size is counted again.
+     - ``dv/unit/common/sram_shapes.svh`` check of the RAM wrapper bench,
+       ``make unit-size``
+   * - 71
+     - Offering a walker in the acceptance cycle puts the acceptance on the
+       assignment and bank path, which the timing structure of the root
+       table does not allow at 96 MHz.
+     - major
+     - Not built. Walkers are offered from the cycle after acceptance as
+       before.
+     - not built
+   * - 72
+     - The response of a hinted walk was not stated. A walk that starts at
+       the hint never reads the operand, so its defect bit is unknown, and
+       a growth find that stops at a tagged child named no root.
+     - minor
+     - A hinted response is a member with defect 0, which ``cq_grow`` does
+       not use, and a growth find names the end of its walk as the root. A
+       hint must lie in the tree of its operand.
+     - assertions ``hinted_answer_member``, ``hint_in_tree_of_operand`` and
+       ``tagged_find_answer`` of ``cq_uf_check``, tests ``uf_hint_passes``
+       and ``uf_hint_after_link``
