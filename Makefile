@@ -90,7 +90,7 @@ sta: synth
 
 # Cells between a flop or wrapper input and each macro pin, for the RAM
 # wrappers of more than one macro row in the d17 and d5 builds
-SRAM_PIN_SHAPES ?= 4896x46 1229x22 1224x28 1224x8 612x8 128x36
+SRAM_PIN_SHAPES ?= 4896x46 1229x22 1224x42 1224x8 612x8 128x36
 
 .PHONY: sram-pins
 sram-pins:
