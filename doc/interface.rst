@@ -46,8 +46,11 @@ are used throughout.
      - rounds of events held by ingress
      - 64
    * - ``DESC_DEPTH``
-     - descriptor queue entries
+     - descriptors in the queue, stored rounds and runs of dropped rounds
      - 80
+   * - ``DESC_WORDS``
+     - words of the descriptor queue, descriptors and pieces of runs
+     - 256
 
 2 Ports
 -------
@@ -68,7 +71,7 @@ All ports are synchronous to ``clk``. The top level has the ports below.
    * - ``rst_n``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset, active low, from a flop clocked by ``clk``
    * - ``s_axis_tvalid``
      - in
      - 1
@@ -153,7 +156,13 @@ All ports are synchronous to ``clk``. The top level has the ports below.
 Both streams follow AXI4-Stream. A transfer takes place in a cycle in which
 valid and ready are both high. The block never drops ``m_axis_tvalid`` or
 changes ``m_axis_tdata`` or ``m_axis_tlast`` while a beat waits for
-``m_axis_tready``.
+``m_axis_tready``, except in reset.
+
+No input reaches an output without passing a register, except ``rst_n``,
+which gates ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` (section
+9). These three paths are timed as single-cycle paths, so ``rst_n`` must
+come from a flop on ``clk``, such as the last flop of a reset
+synchronizer.
 
 3 Input Packets
 ---------------
@@ -194,9 +203,10 @@ TUSER is sampled on the first beat of a packet and ignored on the others.
 ~~~~~~~~~~~~~~~~
 
 ``s_axis_tready`` is low in reset, in the first cycle after reset and while
-the descriptor queue is full, and high otherwise. Every cycle in which a beat
-waits for ``s_axis_tready`` sets the sticky BACKPRESSURE error (section 8).
-No count of these cycles is kept.
+the descriptor queue is full, and high otherwise. The queue is full when it
+holds ``DESC_DEPTH`` descriptors or ``DESC_WORDS`` words (section 4.3).
+Every cycle in which a beat waits for ``s_axis_tready`` sets the sticky
+BACKPRESSURE error (section 8). No count of these cycles is kept.
 
 4 Sequence Rules
 ----------------
@@ -270,6 +280,18 @@ next stored round therefore holds every syndrome change across the hole.
 Its record carries the span flag, unless the reference was cleared in
 between. Whether a round is dropped is decided when its first beat is taken,
 so a slot freed during the packet does not save it.
+
+Every accepted round takes a place in the descriptor queue until the window
+takes it. A stored round takes a descriptor and a word. Dropped rounds that
+follow each other in one epoch, without a flag of their own and without a
+final-readout round, may share a run, which takes one descriptor. A run ends
+at the last round of every normal window, rounds ``2w-1``, ``3w-1`` and so
+on (counted from 0) of a segment that starts after reset, at an activation
+and after a final-readout round. The run then goes on in a new piece, and
+each piece takes a word but no descriptor. During a long output stall the
+dropped rounds therefore fill the ``DESC_WORDS`` words after about
+``DESC_WORDS`` windows of ``w`` rounds, and the input then waits (section
+3.3).
 
 5 Configuration and Epochs
 --------------------------
@@ -575,9 +597,9 @@ Registers are 32 bits wide at word-aligned byte addresses. Every transfer,
 read or write, takes exactly one wait state. It acts in its first access
 cycle, where a write changes the register and a read samples it, and it
 completes in the second access cycle with ``pready`` high. ``prdata`` and
-``pslverr`` are driven only in that cycle and are zero otherwise, so
-``pslverr`` always comes with ``pready``. The cycles of one transfer are
-listed below.
+``pslverr`` are driven only in that cycle and are zero otherwise, apart from
+the first cycle of reset (below), so ``pslverr`` always comes with
+``pready``. The cycles of one transfer are listed below.
 
 .. list-table:: APB transfer
    :header-rows: 1
@@ -604,14 +626,18 @@ listed below.
      - transfer completes with ``prdata`` and ``pslverr``
 
 A transfer held in reset waits with ``pready`` low, acts in the first cycle
-after reset and completes in the second. ``pslverr`` is returned, and
-nothing changes, for an unaligned or unmapped address, a write to a
-read-only register or to the active window, a write to a locked bank or
-locked ``ACT_ROUND``, and a ``CTRL`` write with both commands set. Write
-strobes select the bytes written, also for ``CTRL``, whose commands are
-decoded after the strobes are applied, so a ``CTRL`` write without
-``pstrb[0]`` does nothing. Reads of write-only bits return zero, and
-``prdata`` is zero for writes and for transfers that return PSLVERR.
+after reset and completes in the second. This also holds for a transfer
+whose second access cycle falls in the first cycle of reset, because
+``pready`` is gated with ``rst_n`` (section 9). In that cycle ``prdata`` and
+``pslverr`` can still show its answer, which is valid only with ``pready``.
+``pslverr`` is returned, and nothing changes, for an unaligned or unmapped
+address, a write to a read-only register or to the active window, a write to
+a locked bank or locked ``ACT_ROUND``, and a ``CTRL`` write with both
+commands set. Write strobes select the bytes written, also for ``CTRL``,
+whose commands are decoded after the strobes are applied, so a ``CTRL``
+write without ``pstrb[0]`` does nothing. Reads of write-only bits return
+zero, and ``prdata`` is zero for writes and for transfers that return
+PSLVERR.
 
 6.2 Registers
 ~~~~~~~~~~~~~
@@ -946,21 +972,33 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
 -------
 
 Reset is synchronous and active low, and the whole block is in one clock
-domain. ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are
-low in every cycle that follows a clock edge at which ``rst_n`` is low,
-which includes the first cycle after reset. These ports are driven from
-flops and follow ``rst_n`` one cycle late. In the first cycle with ``rst_n``
-low they still show the state from before reset, and a beat taken in that
-cycle belongs to a packet or record that reset cuts off. Reset
+domain. No transfer completes in a cycle with ``rst_n`` low, the first
+cycle of reset included. The outputs are low in reset as listed below.
+
+.. list-table:: Outputs in reset
+   :header-rows: 1
+
+   * - Output
+     - Low
+   * - ``s_axis_tready``
+     - in every cycle with ``rst_n`` low and in the first cycle after reset
+   * - ``m_axis_tvalid``, ``pready``
+     - in every cycle with ``rst_n`` low
+   * - ``m_axis_tlast``, ``prdata``, ``pslverr``, ``irq``
+     - in every cycle that follows a clock edge at which ``rst_n`` is low
+
+``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are gated with
+``rst_n`` (section 2). The other outputs leave flops, so in the first cycle
+with ``rst_n`` low they can still show the state from before reset. Reset
 empties every queue, loses every round in flight without a record, clears
 the reference, the sequence state, the counters and the errors, and reloads
 both banks with the default. A record that was partly sent is cut off. The
 APB acts on transfers from the first cycle after reset, and the input takes
-beats from the second. The decoder starts its first
-window once its internal memories are initialized, while rounds collect
-in the pool. At ``MAX_DISTANCE`` 17 this takes 1,230 cycles, less than 13
-rounds of 96 cycles, so a stream started at once after reset loses no
-round (test ``start_after_reset_d17`` of ``make test``).
+beats from the second. The decoder starts its first window once its
+internal memories are initialized, while rounds collect in the pool. At
+``MAX_DISTANCE`` 17 this takes 1,230 cycles, less than 13 rounds of 96
+cycles, so a stream started at once after reset loses no round (test
+``start_after_reset_d17`` of ``make test``).
 
 10 Ordering of Simultaneous Requests
 ------------------------------------
