@@ -84,6 +84,12 @@ has flat ports.
      - 1
      - record header, AXI4-Stream output, retirement
 
+Every size of the design is derived in ``cq_pkg`` from the macro
+``CQ_MAX_DISTANCE``, which the file lists ``rtl/cq_d17.f`` and
+``rtl/cq_d5.f`` define. The parameter ``MAX_DISTANCE`` of ``cq_top`` sets
+no size. It only stops elaboration when it differs from the macro, so a
+build at another size needs a file list of its own.
+
 The modules inside the units are listed below. Each of them is used inside
 its own unit only.
 
@@ -99,7 +105,7 @@ its own unit only.
      - events of each beat against the reference round, event pool
    * - ``cq_ingress_queue``
      - ``cq_ingress``
-     - run merging, descriptor RAM, queue head, TREADY from the occupancy
+     - run merging, descriptor RAM, queue head, TREADY from the counts
    * - ``cq_cfg_bank``
      - ``cq_cfg``
      - two configuration banks behind the APB windows
@@ -218,14 +224,26 @@ bank from them.
 ``cq_desc_if`` presents the head of the descriptor queue (``cq_desc_t``)
 with valid and ready. A stored round names its pool slot. A dropped run
 names its first round and its length, and carries the flags of its first
-round. Dropped rounds that follow each other with no flag, in one epoch,
-may share one run descriptor. A run is pushed as soon as it is the only
-entry left, so the window never waits on an open run, and a dropped
-final-readout round is always a run of its own. The window reads a slot one
-64-bit word at a time (word ``m`` is packet beat ``m``, already turned into
-masked events), with the data ``SRAM_LATENCY`` cycles after the request,
-and pulses ``free`` once per stored round when it no longer needs the slot.
-Slots are freed in allocation order.
+round and the stamp of its newest round. Dropped rounds that follow each
+other with no flag, in one epoch, may share one run descriptor. A run is
+pushed as soon as it is the only entry left, so the window never waits on
+an open run, and a dropped final-readout round is always a run of its own.
+
+A run also ends at the last round of every normal window (section 5.2).
+The dropped round after it, which would have joined the run, starts a
+piece of the same run. A piece is a run descriptor of its own and reaches
+the window like any other, but inside the queue it counts as part of the
+run. The queue therefore keeps two counts. Descriptors are counted
+against ``DESC_DEPTH`` (80) and the words of its RAM against
+``DESC_WORDS`` (256), and a piece takes a word but no descriptor.
+``s_axis_tready`` is low in reset, in the first cycle after reset and
+while either count is full (section 11).
+
+The window reads a slot one 64-bit word at a time (word ``m`` is packet
+beat ``m``, already turned into masked events), with the data
+``SRAM_LATENCY`` cycles after the request, and pulses ``free`` once per
+stored round when it no longer needs the slot. Slots are freed in
+allocation order.
 
 3.3 Defect streams
 ~~~~~~~~~~~~~~~~~~
@@ -419,19 +437,18 @@ before ``done``.
 3.8 Commit and records
 ~~~~~~~~~~~~~~~~~~~~~~
 
-When ``cq_window`` dispatches a decode, it first sends the round
-descriptors (``cq_round_t``) of the commit layers to ``cq_frame`` through
+When ``cq_window`` dispatches a decode, it first sends the round descriptors
+(``cq_round_t``) of the commit layers to ``cq_frame`` through
 ``cq_commit_if``, in round order, with the closure flag added and the stamp
-set to the acceptance time of the window's last round (for a dropped run,
-of its newest round). Growth may start while the commit rounds are still
-being sent, and the peel stream waits until every commit round was
-accepted, so the frame always holds a buffer before the first toggle.
-``cq_frame`` holds ready low while no record buffer is free. It releases
-round ``j`` of a buffer to ``cq_egress`` once ``final_layers`` of both
-graphs exceeds ``j``, after every record of the older buffer.
-``cq_record_if`` presents the header of each released record and then its
-record image, beat by beat, with the header bits zero. ``cq_egress`` merges
-the header into beat 0.
+set to the acceptance time of the window's last round (section 10). Growth
+may start while the commit rounds are still being sent, and the peel stream
+waits until every commit round was accepted, so the frame always holds a
+buffer before the first toggle. ``cq_frame`` holds ready low while no record
+buffer is free. It releases round ``j`` of a buffer to ``cq_egress`` once
+``final_layers`` of both graphs exceeds ``j``, after every record of the
+older buffer. ``cq_record_if`` presents the header of each released record
+and then its record image, beat by beat, with the header bits zero.
+``cq_egress`` merges the header into beat 0.
 
 3.9 Status and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -446,7 +463,8 @@ beat's transfer, with the latency of that record. ``cq_reg_if`` forwards
 APB accesses in the status address range from ``cq_cfg`` to ``cq_status``,
 which answers in the same cycle.
 ``cq_cfg`` registers the answer and returns it one cycle later with
-``pready``, so that no top-level input reaches an output without a flop.
+``pready``, so that no top-level input other than ``rst_n`` reaches an
+output without a flop.
 
 4 Memories
 ----------
@@ -545,9 +563,9 @@ selection of ``cq_sram_pkg`` picks. Instances count both graphs.
    * - descriptor queue
      - ``cq_ingress_queue``
      - 1
-     - 80 x 109
+     - 256 x 110
      - 4 of 256 x 32
-     - 80 x 107
+     - 256 x 108
      - 4 of 256 x 32
    * - slice ring, one per graph
      - ``cq_window``
@@ -580,9 +598,9 @@ selection of ``cq_sram_pkg`` picks. Instances count both graphs.
    * - boundary FIFO part
      - ``cq_grow_queue``
      - 8
-     - 1,224 x 28
-     - 3 of 512 x 32
-     - 30 x 16
+     - 1,224 x 42
+     - 9 of 512 x 16
+     - 30 x 24
      - flops
    * - fusion store part
      - ``cq_grow_queue``
@@ -643,7 +661,7 @@ The words of the engine RAMs are listed below at ``MAX_DISTANCE`` 17.
    * - support bank
      - generation tag 9, ``full_step`` 8, full 1, support 4
    * - boundary FIFO part
-     - one vertex (``cq_vertex_t``)
+     - one vertex with its root hint (``cq_grow_vertex_t``)
    * - fusion store part
      - one fusion event
    * - visited mark bank
@@ -664,7 +682,14 @@ The support banks, the boundary FIFO and fusion store parts, the visited
 mark banks, the visit list and the toggle words set ``NEXT_READ``. Their
 owners keep the registered read as before and pass the input of its
 flops, with the reset applied, as the next read. Every other RAM is at
-most one macro row deep in both builds.
+most one macro row deep in both builds. At ``MAX_DISTANCE`` 17 a read
+therefore enables 3 of the 15 macros of the visit list, 3 of the 9 of a
+boundary FIFO part and 1 of the 3 of every other deep RAM.
+
+The descriptor queue holds ``DESC_WORDS`` (256) words, each a
+``cq_desc_t`` with one bit that marks a piece of a run (section 3.2). The
+80 descriptors alone would take the same four macros, which hold 256
+words.
 
 4.3 Banks and strides
 ~~~~~~~~~~~~~~~~~~~~~
@@ -725,6 +750,18 @@ Algorithm section 5.2, in the order below.
    even when the next epoch has begun.
 4. A descriptor of a later epoch at the queue head also ends the epoch, once
    the rounds of a dropped run that is still expanding are in the ring.
+
+The last round of every window is the newest round of its descriptor, so
+the stamp of the window is exact (section 10). For closures this follows
+from the run rules of section 3.2, because a final-readout round never
+joins a run and a run never spans two epochs. For normal windows
+``cq_ingress`` ends every dropped run at the window tops. It counts the
+accepted rounds of each segment, which starts after reset, at an
+activation and after a final-readout round, and ends a run at rounds
+``2w-1``, ``3w-1`` and so on of the segment, counted from 0, with ``w`` of
+the bank of the segment. ``cq_window_check`` asserts that every window
+ends at a slice that holds the newest round of its descriptor
+(``window_top_newest``).
 
 A formed window is dispatched when no decode is active. One decode of both
 graphs runs at a time, and it is released, advancing the ring head by its
@@ -1916,6 +1953,12 @@ and an event in the cycle of a clearing write keeps its bit set. ``irq`` is
 a flop, set while any enabled error bit is set. The register map is given
 in Interface Specification section 6.
 
+Input backpressure is kept only as the sticky BACKPRESSURE bit of
+``ERR_STATUS``. ``cq_ingress`` pulses ``backpressure`` one cycle after
+every cycle out of reset in which ``s_axis_tvalid`` is high and
+``s_axis_tready`` low, the first cycle after reset included, and no count
+of these cycles is kept.
+
 ``BACKLOG``, ``WORST_BACKLOG`` and ``WORST_LATENCY`` show a transfer
 exactly four cycles after it (Interface Specification section 6.4). The
 acceptance pulse arrives one cycle after the transfer of the last beat and
@@ -1963,11 +2006,11 @@ the cycle count in the cycle in which the last round of the window was
 accepted (section 3.8). This is the last of the ``2w`` rounds of a normal
 window, the final round of a final-readout closure and the last round of
 the old epoch in an epoch closure. A run descriptor keeps the stamp of its
-newest round only, and every slice of the run takes that stamp. A window
-whose last round is dropped inside a longer run therefore counts from a
-later round, and the latency of its records is short of the definition of
-Interface Specification section 6.4 by the time between the two
-acceptances.
+newest round only, and every slice of the run takes that stamp. Because
+every window ends at the newest round of its descriptor (section 5.2),
+the stamp of every window is that of its last round, and the latency
+follows Interface Specification section 6.4 exactly, also for a window
+whose last round is dropped.
 
 ``cq_status_check`` asserts that the backlog moves exactly four cycles
 after the acceptances and records, that ``WORST_BACKLOG`` changes only to
@@ -2008,15 +2051,44 @@ below for ``MAX_DISTANCE`` 17.
 At ``MAX_DISTANCE`` 5 the support table sweep takes 32 cycles and the root
 table sweep 15. The 1,230 cycles at full size are less than 13 rounds of 96
 cycles, so a stream started in the first cycle after reset finds the
-64-round event pool far from full, and no round is lost. The port
+64-round event pool far from full, and no round is lost.
+
+The ready and valid flops of the three handshake outputs are ANDed with
+``rst_n`` at the port, as listed below, so no transfer completes at the
+clock edge at which reset starts. These gates are the only paths from an
+input port to an output port without a register (section 12). The port
 behaviour at reset is given in Interface Specification section 9.
+
+.. list-table:: Ports gated with rst_n
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Port
+     - Unit
+     - Low
+   * - ``s_axis_tready``
+     - ``cq_ingress``
+     - in every cycle of reset and in the first cycle after it, because
+       the ready flop is reset and then set from the next counts of the
+       descriptor queue (section 3.2)
+   * - ``m_axis_tvalid``
+     - ``cq_egress``
+     - in every cycle of reset, which cuts off a record in flight
+   * - ``pready``
+     - ``cq_cfg``
+     - in every cycle of reset, so an APB transfer cut off there acts
+       again after reset
+
+``m_axis_tlast``, ``prdata``, ``pslverr`` and ``irq`` leave flops and are
+cleared one cycle after the first clock edge of reset.
 
 12 Timing Structure
 -------------------
 
 The block runs at 96 MHz (10.4 ns), 96 cycles per round, in one clock
-domain. The structures that keep the long paths short are listed below, and
-no input port reaches an output port without a flop.
+domain. The structures that keep the long paths short are listed below. No
+input port reaches an output port without a flop, except ``rst_n`` through
+the gates of section 11.
 
 .. list-table:: Timing structure
    :header-rows: 1
@@ -2034,8 +2106,8 @@ no input port reaches an output port without a flop.
        its first access cycle and completes with one wait state, and the
        status answer is registered in ``cq_cfg``.
    * - AXI4-Stream input
-     - TREADY is decided from the next occupancy of the descriptor queue,
-       so it leaves a flop.
+     - TREADY is decided from the next counts of the descriptor queue, so
+       only the gate with ``rst_n`` lies between its flop and the port.
    * - AXI4-Stream output
      - The output register has a skid entry, so no path runs from
        ``m_axis_tready`` into the record pipeline.
@@ -2055,8 +2127,11 @@ no input port reaches an output port without a flop.
    * - frame toggles
      - Three stages, with the products of the dense index in stage B.
    * - reset
-     - ``rst_n`` reaches every control register through one net and is
-       treated as a false path before placement.
+     - ``rst_n`` reaches every control register through one net, and its
+       paths into registers and macros are cut before placement. Its three
+       paths to the gated ports stay timed, bounded by one clock period,
+       because the system drives ``rst_n`` from a reset synchronizer flop
+       on the same clock.
 
 The timing constraints and their figures are given in the synthesis notes
 (``syn/README.rst``) and in Measured Results section 5.
