@@ -76,7 +76,7 @@ The issues are summarized in the table below.
      - verification scope
      - none
    * - 15
-     - Five RAM wrappers under half of their macros
+     - Four RAM wrappers under half of their macros
      - area
      - none
    * - 16
@@ -111,15 +111,6 @@ The issues are summarized in the table below.
      - Stream and APB ports in the first cycle of reset
      - departure from the requirements
      - none beyond the cut that reset makes
-   * - 26
-     - Sizes set by the ``CQ_MAX_DISTANCE`` macro, not the parameter
-     - departure from the architecture
-     - none
-   * - 27
-     - Input backpressure kept as a sticky bit, input ready low in the
-       first cycle after reset
-     - departure from the architecture
-     - none
 
 1 Commit latency
 ----------------
@@ -377,9 +368,8 @@ builds only.
 15 Macro fill
 -------------
 
-Five RAM wrappers fill less than half of their macros at ``MAX_DISTANCE`` 17
-(``syn/README.rst`` section 3.2): the descriptor queue of ``cq_ingress`` (27
-%), the ring of ``cq_window`` (48 %), the round table of ``cq_frame`` (24
+Four RAM wrappers fill less than half of their macros at ``MAX_DISTANCE`` 17
+(``syn/README.rst`` section 3.2): the ring of ``cq_window`` (48 %), the round table of ``cq_frame`` (24
 %), the time-edge support banks (41 %) and the fusion store parts of
 ``cq_grow`` (47 %).
 
@@ -497,24 +487,3 @@ testbench source, an AXI4-Stream master on the same reset, drives TVALID
 low in reset, so no test offers a beat in the first cycle of reset, and the
 sink drops a record beat taken in that cycle with the record that reset
 cuts off.
-
-26 Sizes Set by a Macro
------------------------
-
-The architecture derives every size from the parameter ``MAX_DISTANCE``
-of ``cq_top``. In the RTL every size comes from the macro
-``CQ_MAX_DISTANCE``, which the file lists ``rtl/cq_d17.f`` and
-``rtl/cq_d5.f`` define, and the parameter only stops elaboration when the
-two differ (interface section 1). A build at another size therefore needs
-its own file list, not only a parameter override.
-
-27 Input Backpressure and Ready after Reset
--------------------------------------------
-
-The architecture counts input backpressure in the status registers and
-lowers ``s_axis_tready`` only in reset and while the descriptor queue is
-full. The RTL keeps backpressure as the sticky BACKPRESSURE bit of
-``ERR_STATUS``, with no count, and its ready flop holds ``s_axis_tready``
-low in the first cycle after reset as well (interface sections 3.3 and 9).
-The input takes beats from the second cycle after reset, which the test
-``start_after_reset_d17`` of ``make test`` checks.
