@@ -455,7 +455,7 @@ The decoder sustains a window ``w`` at distance ``d`` at one round per 96
 cycles when ``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE``. A bank with a
 smaller window is rejected with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in
 ``cq_pkg`` (``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the
-values below, which admit exactly the windows from ``d`` to ``MAX_DISTANCE``.
+values below.
 
 .. list-table:: Smallest sustained window
    :header-rows: 1
@@ -474,7 +474,7 @@ values below, which admit exactly the windows from ``d`` to ``MAX_DISTANCE``.
      - 5
      - 7
      - 9
-     - 11
+     - 10
      - 13
      - 15
      - 17
@@ -500,10 +500,10 @@ because it waits for the support table sweep.
 
 The figures below are in cycles, for random weight classes, as measured by
 ``make sustain`` on this revision. At ``d = 11`` the window 10 meets both
-limits (mean 438.2 against 480, longest 901 against 960), but the table
-still holds 11 there, because it was set from a sweep of an earlier engine
-(known issue 3). No other window below ``d`` meets the limits. The table
-shows the window ``d - 1`` for each distance.
+limits (mean 422.5 against 480, longest 850 against 960), and the window 9
+does not (longest 877 against 864), so the table holds 10 there. No other
+window below ``d`` meets the limits. The table shows the window ``d - 1``
+for each distance.
 
 .. list-table:: Decode cycles with random weight classes
    :header-rows: 1
@@ -517,67 +517,67 @@ shows the window ``d - 1`` for each distance.
      - 96*(d - 1)
      - Class 0 down to
    * - 3
-     - 48.3
-     - 357
+     - 47.4
+     - 339
      - 288
-     - 34.3
-     - 475
+     - 33.6
+     - 392
      - 192
      - 2
    * - 5
-     - 121.9
-     - 551
+     - 119.5
+     - 525
      - 480
-     - 105.8
-     - 418
+     - 103.6
+     - 404
      - 384
      - 2
    * - 7
-     - 225.0
-     - 826
+     - 219.4
+     - 792
      - 672
-     - 204.0
-     - 695
+     - 199.0
+     - 690
      - 576
      - 3
    * - 9
-     - 339.9
-     - 825
+     - 330.7
+     - 794
      - 864
-     - 326.6
-     - 838
+     - 316.9
+     - 830
      - 768
      - 2
    * - 11
-     - 452.4
-     - 880
+     - 437.3
+     - 827
      - 1,056
-     - 438.2
-     - 901
+     - 422.5
+     - 850
      - 960
      - 4
    * - 13
-     - 715.3
-     - 1,444
+     - 685.3
+     - 1,314
      - 1,248
-     - 649.3
-     - 1,361
+     - 623.4
+     - 1,264
      - 1,152
      - 6
    * - 15
-     - 937.9
-     - 1,703
+     - 900.9
+     - 1,660
      - 1,440
-     - 946.6
-     - 1,809
+     - 903.1
+     - 1,628
      - 1,344
      - 4
    * - 17
-     - 1,495.1
-     - 2,348
+     - 1,412.9
+     - 2,179
      - 1,632
-     - 1,436.4
-     - 2,571
+     - 1,363.1
+     - 2,392
      - 1,536
      - 4
 

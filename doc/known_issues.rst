@@ -37,7 +37,7 @@ The issues are summarized in the table below.
      - missed target
      - late records
    * - 3
-     - Sustained window range limited to ``w >= d``
+     - Sustained window range limited to ``w >= d`` but for d = 11
      - feature limited
      - none
    * - 4
@@ -173,14 +173,14 @@ records.
 ------------------------
 
 Because of the same tails, the sustained range holds only windows of at
-least the distance (``SUSTAIN_WINDOW_MIN[d] = d``, interface section 5.6).
-With random classes the window of the distance itself misses the limits of
-that section at d = 3, 5, 7, 13, 15 and 17 and meets them at 9 and 11
-(``make sustain`` on this revision). The same run finds the window 10 at
-d = 11 within both limits, which the table does not admit, because it was
-set from the sweep of an earlier engine and was not changed in the RTL.
-With every weight class 0 the rule would admit windows down to 2 to 6,
-depending on the distance.
+least the distance, apart from the window 10 at d = 11
+(``SUSTAIN_WINDOW_MIN``, interface section 5.6). With random classes the
+window of the distance itself misses the limits of that section at d = 3,
+5, 7, 13, 15 and 17 and meets them at 9 and 11 (``make sustain``). At
+d = 17 the mean decode takes 1,412.9 cycles, 87 % of the window of 1,632
+cycles against a design aim of 80 %, and the longest 2,179. With every
+weight class 0 the rule would admit windows down to 2 to 6, depending on
+the distance.
 
 4 Root table rate and size
 --------------------------
