@@ -67,8 +67,8 @@ module cq_uf_formal
   // layer, never a parent pointer, so they are left at zero to keep the model
   // small. Lane 0 and, with PEEL set, the peel port are driven and the other
   // lanes are tied off, because every port enters the same in-order request
-  // table. Hints are free vertices of the table and need not lie in the tree
-  // of a, because a walk only writes halving links that it has read.
+  // table. A hint may be any vertex of the tree of a, an old root included,
+  // and the hint of a defect request is left free.
   cq_uf_req_t [LANES-1:0] request;
 
   always_comb begin
@@ -130,6 +130,7 @@ module cq_uf_formal
   index_t    [       LANES-1:0]               b_previous;
   logic      [       LANES-1:0]               hint_valid_previous;
   logic      [       LANES-1:0][VERTEX_W-1:0] hint_previous;
+  logic      [       LANES-1:0]               hint_in_tree;
 
   assign lane_fire = lane_valid & uf_if.lane_ready[LANES-1:0];
   assign peel_fire = uf_if.peel_valid && uf_if.peel_ready;
@@ -259,6 +260,7 @@ module cq_uf_formal
   logic   [VERTICES-1:0] parent_known;
   index_t [VERTICES-1:0] parent;
   logic   [VERTICES-1:0] reaches_root;
+  index_t [VERTICES-1:0] root_index;
   logic                  checking;
 
   assign generation = u_uf.generation;
@@ -293,6 +295,25 @@ module cq_uf_formal
         end
       end
       reaches_root[i] = !broken && !child[cursor] && (live[cursor] || !live[i]);
+      root_index[i]   = cursor;
+    end
+  end
+
+  // Trees only merge within a decode, so a vertex that was ever in the tree
+  // of a is in it now. The forest start can accept a request in its first
+  // cycle, so this holds from that cycle on.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hint_in_tree[lane] = 1'b0;
+      for (int i = 0; i < VERTICES; i++) begin
+        if (vertex[i] == hint[lane] && live[i] && live[a_index[lane]]
+            && root_index[i] == root_index[a_index[lane]]) begin
+          hint_in_tree[lane] = 1'b1;
+        end
+      end
+      if (rst_n && lane_valid[lane] && hint_valid[lane] && lane_op[lane] != UF_DEFECT) begin
+        assume (hint_in_tree[lane]);
+      end
     end
   end
 
