@@ -57,6 +57,13 @@ module cq_uf_check
   localparam int SideA = 0;
   localparam int SideB = 1;
 
+  // Cycles between two responses of a port with requests in flight. Its
+  // oldest request has at most UF_ENTRIES - 1 entries ahead, and each head
+  // commits within the wait and walk bounds plus a cycle each for the
+  // hand-off, a replay after the previous commit, a split commit and the
+  // response.
+  localparam int AnswerBound = UF_ENTRIES * (UF_WAIT_BOUND + UF_WALK_BOUND + 4);
+
   default clocking @(posedge clk);
   endclocking
 
@@ -127,6 +134,18 @@ module cq_uf_check
     quiet_at_decode_start :
     assert property (decode_start |-> outstanding == '0)
     else $error("decode_start with a request of port %0d in flight", port);
+
+    // Every request is answered, hinted or not
+    int unsigned silent_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || answered || outstanding == '0) silent_cycles <= 0;
+      else silent_cycles <= silent_cycles + 1;
+    end
+
+    answered_in_time :
+    assert property (outstanding != '0 |-> silent_cycles < AnswerBound)
+    else $error("port %0d waited %0d cycles for a response", port, silent_cycles);
   end
 
   // ===========================================================================
