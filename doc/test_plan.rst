@@ -772,10 +772,10 @@ find of pass ``s`` it must lie in the tree of ``a`` at the start of step
 ``s``, as it does when ``cq_grow`` takes it from a response of an earlier
 step. The bench draws hints only under this rule and gives them only to
 members. A hinted request is checked as an unhinted one, except that its
-``defect`` bit is not compared. In the tests ``uf_hint_*`` a growth find
-that ends at a child tagged with its pass must also report that child in
-``root.root``, which is the root of ``a`` at the start of the step, or
-``a`` itself when it joined during the step.
+``defect`` bit must be 0 (architecture section 3.5). In the tests
+``uf_hint_*`` a growth find that ends at a child tagged with its pass must
+also report that child in ``root.root``, which is the root of ``a`` at the
+start of the step, or ``a`` itself when it joined during the step.
 
 The bench reads ``dv/tests/known_failures.txt``, given to it by its
 Makefile. A failed test that is listed there as ``unit_uf/NAME`` is

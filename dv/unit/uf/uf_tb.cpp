@@ -916,7 +916,7 @@ class Bench {
       case UF_FIND:
         check("member", expect.member, seen.member);
         if (!expect.member) break;
-        if (!expect.hinted) check("defect", expect.defect, seen.defect);
+        check("defect", expect.hinted ? 0 : expect.defect, seen.defect);
         if (expect.grow_active >= 0 && seen.grow_active >= 0) check("grow_active", expect.grow_active, seen.grow_active);
         root_fields = expect.root_known;
         if (end_checked && !root_fields && expect.grow_active >= 0) check("end", expect.end, seen.root);
@@ -935,7 +935,7 @@ class Bench {
     }
     if (root_fields) {
       const RootState& r = expect.root;
-      if (expect.op != UF_FIND && !expect.hinted) check("defect", expect.defect, seen.defect);
+      if (expect.op != UF_FIND) check("defect", expect.hinted ? 0 : expect.defect, seen.defect);
       check("root", r.root, seen.root);
       check("size", r.size, seen.size);
       check("parity", r.parity, seen.parity);
