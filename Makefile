@@ -70,11 +70,13 @@ formal:
 	$(MAKE) -C formal -j2
 
 # Mutant copies built and run side by side, each row against its one named
-# test, with the C++ of unchanged files from the compiler cache
+# test, with the C++ of unchanged files from the compiler cache. MUTANT_IDS
+# names the rows of a partial run, which runs every enabled row when empty.
 MUTANT_JOBS ?= 3
+MUTANT_IDS  ?=
 
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Names the cheapest killing test of rows whose test column is a whole bench,
 # or of the rows and on the bench that PICK_ARGS gives (--ids, --bench)
