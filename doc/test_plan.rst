@@ -265,6 +265,14 @@ regression. That branch runs at full size in the measurement builds.
      - Every detector fires for several rounds while the output is held, the
        pool overruns with a final readout among the dropped rounds, and
        decoding recovers.
+   * - ``desc_words_full_d3``
+     - 5
+     - The output is held at d = 3 until the pool overruns and the pieces
+       of the dropped run, one per window top, fill the words of the
+       descriptor queue while its descriptors have room. TREADY must fall
+       (BACKPRESSURE in ``ERR_STATUS``), and the records stay bit-exact.
+       The residual syndrome of final readouts is not judged, because the
+       dropped rounds leave errors undecoded.
    * - ``disarm_claim_d5``
      - 5
      - ``CTRL.DISARM`` while the activation round holds its claim, with the

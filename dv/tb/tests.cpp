@@ -1137,6 +1137,41 @@ void burst_overrun_d5(Harness& h) {
   if (holes_after_recovery != 0) h.fail(std::to_string(holes_after_recovery) + " rounds dropped after recovery");
 }
 
+// With the output held, the pool overruns and the dropped run is split into a
+// piece at every window top. The pieces fill the words of the descriptor
+// queue long before its descriptors, so TREADY must fall on the words alone.
+void desc_words_full_d3(Harness& h) {
+  power_up(h);
+  allow_drops(h);
+  h.check_syndrome = false;
+  Noise noise(h.patch, 37);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+  const int distance = 3;
+  const int window = SUSTAIN_WINDOW_MIN[distance];
+  const int held_rounds = 256 * window + 300;
+
+  uint32_t round = 10;
+  arm(h, h.default_bank(distance, window), round);
+  send_segment(h, noise, round, 30);
+
+  // queue every held round, give the input the time to take all of them,
+  // then release the output
+  h.sink.set_hold(true);
+  send_rounds(h, noise, round, held_rounds);
+  send_segment(h, noise, round, 20);
+  h.wait(static_cast<uint64_t>(held_rounds) * h.pacing.period * 2);
+  const uint32_t err_status = h.read(CQ_REG_ERR_STATUS);
+  h.sink.set_hold(false);
+
+  for (int segment = 0; segment < 3; segment++) send_segment(h, noise, round, 25);
+  finish(h, 600000);
+
+  h.note("records with HOLE " + std::to_string(h.scoreboard.holes()));
+  if (h.scoreboard.holes() == 0) h.fail("the pool never overran");
+  if (!(err_status & CQ_ERR_BACKPRESSURE)) h.fail("TREADY never fell, descriptor queue words not filled");
+}
+
 // DISARM lands while the activation round holds its claim and the packet
 // waits between beats. The packet is then accepted (the bank activates and
 // the disarm is dropped) or turns out too long (discarded, and the disarm
@@ -1827,6 +1862,7 @@ const std::vector<TestCase>& test_list() {
       {"prep_mask_d5",             5,  120, 300000,  prep_mask_d5},
       {"burst_overrun_d5",         5,  121, 900000,  burst_overrun_d5},
       {"disarm_claim_d5",          5,  122, 300000,  disarm_claim_d5},
+      {"desc_words_full_d3",       5,  133, 1500000, desc_words_full_d3},
       {"reconfig_distance_d17",    17, 123, 400000,  reconfig_distance_d17},
       {"reject_reasons_d5",        5,  124, 300000,  reject_reasons_d5},
       {"reject_sustain_d5",        5,  125, 400000,  reject_sustain_d5},
