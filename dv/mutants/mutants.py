@@ -158,10 +158,12 @@ UF_CUTS = ["cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule", "cq_u
 # Row: unit, modules cut out besides the RAM wrappers, free registers,
 # relations and the proof. A relation names a register that may differ for a
 # while: ("state", register, state register, value) lets it differ while the
-# state register holds the value, and ("settled", register, cycles) for the
-# given cycles after each reset. The proof is ("induction", depth) for
-# k-induction, ("pdr",) for abc pdr or ("bmc", depth) for a bounded check
-# with abc bmc3.
+# state register holds the value, ("settled", register, cycles) for the
+# given cycles after each reset, and ("field", register, elements, low,
+# width, guard) lets bits low to low + width - 1 of each element of an array
+# differ while the guard bit of that element is low. The proof is
+# ("induction", depth) for k-induction, ("pdr",) for abc pdr or ("bmc",
+# depth) for a bounded check with abc bmc3.
 #
 # m24 changes the reset value of armed_bank_q, which cq_cfg shows as
 # pending_bank on the arming interface. cq_ingress reads it only in a claim,
@@ -181,6 +183,16 @@ UF_CUTS = ["cq_uf_walker", "cq_uf_side", "cq_uf_assign", "cq_uf_schedule", "cq_u
 #
 # m92 sets join_tail at reset, and the empty join collector clears it in the
 # first cycle after reset.
+#
+# m119 sets to_top_q at reset. Reset also sets segment_fresh, which makes the
+# window top count start from the window of the bank, and the first accepted
+# round writes to_top_q, so the reset value is never read.
+#
+# m110 ties the hint of the peel port to ones instead of zeros. The entries
+# of the peel port store it with hint_valid low, and every read of a hint is
+# qualified by hint_valid. The assignment and the commit stage read the
+# whole request, so they stay in the miter. At MAX_DISTANCE 5 an entry holds
+# the 7-bit hint in its low bits and hint_valid above it.
 MITERS = {
     "m24": ("cfg_ingress", [], [], [("state", "u_cfg.armed_bank_q", "u_cfg.arm_state_q", 0)], ("induction", 3)),
     "m41": ("uf", UF_CUTS, [], [], ("induction", 1)),
@@ -188,6 +200,10 @@ MITERS = {
     "m71": ("uf", UF_CUTS + ["cq_uf_bank"], [], [], ("induction", 1)),
     "m48": ("peel_reverse", [], ["recent_q"], [], ("induction", 8)),
     "m92": ("grow", [], [], [("settled", "join_tail", 1)], ("induction", 4)),
+    "m119": ("cfg_ingress", [], [], [("state", "u_ingress.to_top_q", "u_ingress.segment_fresh", 1)],
+             ("induction", 3)),
+    "m110": ("uf", ["cq_uf_walker", "cq_uf_side", "cq_uf_schedule", "cq_uf_bank"], [],
+             [("field", "entry_req", 16, 0, 7, 7)], ("induction", 1)),
 }
 
 MITER_FLAGS = "--allow-toplevel-iface-ports --no-synthesis-define -D CQ_MAX_DISTANCE=5 --best-effort-hierarchy"
@@ -542,6 +558,44 @@ def settled_counter(index, cycles):
             + rtlil_unary("logic_not", f"{name}_early", f"\\{name}_done", f"\\{name}_off"))
 
 
+def field_relation(index, relation, text):
+    """Drives cq_relation_<index>_ok for a field relation. The register is an
+    array of equal elements, and the field bits of an element may differ
+    while the guard bit of the element is low in the original copy."""
+    _, register, elements, low, width, guard = relation
+    match = re.search(r"wire width (\d+) \\gold\.%s\n" % re.escape(register), text)
+    if match is None:
+        raise ValueError(f"relation on {register} names no wire")
+    total = int(match.group(1))
+    if total % elements or low + width > total // elements or guard >= total // elements:
+        raise ValueError(f"relation on {register} does not fit {elements} elements of {total} bits")
+    size = total // elements
+    gold, gate = f"\\gold.{register}", f"\\gate.{register}"
+    name = f"cq_relation_{index}"
+
+    def bits(wire, picks):
+        return "{ " + " ".join(f"{wire} [{bit}]" for bit in reversed(picks)) + " }"
+
+    fixed = [bit for bit in range(total) if not low <= bit % size < low + width]
+    cells = f"  wire \\{name}_fixed\n  wire width {elements} \\{name}_part\n  wire \\{name}_ok\n"
+    cells += rtlil_binary("eq", f"{name}_fixed_eq", bits(gold, fixed), bits(gate, fixed), f"\\{name}_fixed",
+                          len(fixed), len(fixed))
+    for element in range(elements):
+        base = element * size
+        field = list(range(base + low, base + low + width))
+        cells += f"  wire \\{name}_same_{element}\n  wire \\{name}_off_{element}\n"
+        cells += rtlil_binary("eq", f"{name}_eq_{element}", bits(gold, field), bits(gate, field),
+                              f"\\{name}_same_{element}", width, width)
+        cells += rtlil_unary("logic_not", f"{name}_guard_{element}", f"{gold} [{base + guard}]",
+                             f"\\{name}_off_{element}")
+        cells += rtlil_binary("logic_or", f"{name}_or_{element}", f"\\{name}_off_{element}",
+                              f"\\{name}_same_{element}", f"\\{name}_part [{element}]")
+    cells += (f"  cell $reduce_and \\{name}_all\n    parameter \\A_SIGNED 0\n"
+              f"    parameter \\A_WIDTH {elements + 1}\n    parameter \\Y_WIDTH 1\n"
+              f"    connect \\A {{ \\{name}_fixed \\{name}_part }}\n    connect \\Y \\{name}_ok\n  end\n")
+    return cells
+
+
 def miter_checks(row, text):
     """Adds the start state, the cut RAMs and the one assertion to the raw
     miter. Returns the new text or raises ValueError."""
@@ -643,6 +697,10 @@ def miter_checks(row, text):
                               f"\\cq_register_{index}", width, width)
         checks.append(f"\\cq_register_{index}")
     for index, relation in enumerate(relations):
+        if relation[0] == "field":
+            cells += field_relation(index, relation, text)
+            checks.append(f"\\cq_relation_{index}_ok")
+            continue
         register = [g for g in golds if register_name(g) == relation[1]]
         if len(register) != 1:
             raise ValueError(f"relation on {relation[1]} names no single register")
