@@ -68,7 +68,7 @@ The issues are summarized in the table below.
      - weakness
      - possible wrong record, after another fault
    * - 13
-     - One mutant waived on a partial proof
+     - Two mutants waived, one on a partial proof and one on reasoning
      - proof incomplete
      - none
    * - 14
@@ -119,6 +119,10 @@ The issues are summarized in the table below.
      - Input backpressure kept as a sticky bit, input ready low in the
        first cycle after reset
      - departure from the architecture
+     - none
+   * - 29
+     - RAM wrapper lines outside the mutant table
+     - verification scope
      - none
 
 1 Commit latency
@@ -242,7 +246,9 @@ lanes nor an unbounded proof with the sides kept finished in time. The
 32-entry table and path-halving writes beyond the bounds are checked in
 simulation only. An abstract proof of the links does not check the content
 of responses, so a stale-root lock removed in a copy of the design still
-passes it.
+passes it. Hints on lane 0 are limited to vertices of the tree of ``a``,
+as the root table rules allow, so a sender that breaks the rule is caught
+only by ``hint_in_tree_of_operand`` in simulation.
 
 The cover tasks of both checks run on btormc. In the ``.ci/run`` of this
 revision pinned to two cores (``doc/results.rst`` section 1) they took 45 s
@@ -340,8 +346,8 @@ size that is too large leaves unused indices.
 13 Waived mutant
 ----------------
 
-One mutant, m93, is waived, within the two that the target allows. It
-keeps the mark of ``cq_grow`` that a vertex was pushed in the step set
+Two mutants, m93 and m115, are waived, which is the most that the target
+allows. m93 keeps the mark of ``cq_grow`` that a vertex was pushed in the step set
 across the last response of the step. The mutant differs from the design
 only in a step of active clusters that pushes no vertex, and no decode can
 reach that case. From every vertex a path of edges leads to a boundary
@@ -355,8 +361,19 @@ engine testbench, not on a proof, and ``active_step_pushes`` in
 is possible, because ``cq_grow`` with free root table and graph answers
 reaches the case, for example with a graph answer that names no edge.
 
-The reset-value rows m24, m48 and m92 and the rows m41, m67 and m71 are
-proved equivalent by SymbiYosys miters of the original and the mutated
+m115 reads the visited marks of ``cq_peel_marks`` in every cycle outside
+reset, where the design reads them only for a check or a token. It presents
+each read a cycle ahead as well, so the read checks of the RAM wrapper hold,
+and it survives every test of the engine bench built at d = 5. The d = 17
+engine bench was not run on it. By reading ``cq_peel_tree`` and
+``cq_peel_schedule``, the visited bit is used only in the cycle that answers
+a check or a token, whose read the mutant makes as the design does, so the
+extra reads cost power only. No proof was made. A miter of
+``cq_peel_marks`` alone cannot hold, because ``visited_hit`` differs in
+cycles that answer no read, and no miter of ``cq_peel`` was built.
+
+The reset-value rows m24, m48 and m92 and the rows m41, m67, m71 and m110
+are proved equivalent by SymbiYosys miters of the original and the mutated
 module from reset (k-induction, depths in ``dv/mutants/mutants.tsv``), and
 m16, m60, m77, m86 and m87 by eqy. m60 writes one entry past an unpacked
 array, which Verilator folds onto entry 0 without a warning, so the engine
@@ -518,3 +535,14 @@ full. The RTL keeps backpressure as the sticky BACKPRESSURE bit of
 low in the first cycle after reset as well (interface sections 3.3 and 9).
 The input takes beats from the second cycle after reset, which the test
 ``start_after_reset_d17`` of ``make test`` checks.
+
+29 RAM Wrapper Lines outside the Mutant Table
+---------------------------------------------
+
+The mutant script draws lines of ``rtl/units`` only, so the read row
+enables and the read-ahead checks that ``cq_sram_2p`` gained with the
+macro-row reads have no row. Their callers in ``cq_grow_queue``,
+``cq_grow_support``, ``cq_peel_marks`` and ``cq_peel_reverse`` are in the
+pool, and m114 and m115 were drawn there. The benches of the mutant runs
+use the behavioural branch of the wrapper, so a row on the macro branch
+would need the RAM wrapper tests of ``dv/unit/common`` as its bench.

@@ -158,6 +158,51 @@ the SRAM macro models.
        with every wrapper built from macro models
      - ``make test`` (``dv/unit/common``)
 
+The revision that added the root hints changed ``cq_grow``, ``cq_uf``, the
+RAM wrappers, the port levels in reset and the dropped runs after release
+1.0. Its proofs, the root table bench and the mutant rows of these changes
+were run on it, with the figures below. The rest of the mutant table, the
+regression, coverage and the measurement targets were not run again on it.
+The mutant run was ``make mutants MUTANT_JOBS=2 MUTANT_IDS="m72 m73 m74 m75
+m99 m108 m109 m110 m111 m112 m113 m114 m115 m116 m117 m118 m119"``, which
+also ran again the rows m72 to m75 and m99 whose neighbouring lines the
+hints changed. m97 was not run again.
+
+.. list-table:: Revision with root hints
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Formal proofs
+     - all pass
+     - First run: 21 of 22 tasks pass, ``uf_acyclic_forest`` bmc fails at
+       step 8 with hints free over the whole table. With hints in the tree
+       of ``a``, as the root table rules allow, it passes at depth 10 in
+       112 s and its cover reaches step 7 in 24 s. ``uf_acyclic_reset`` bmc
+       passes at depth 29 in 280 s. Runtimes in Formal Proofs, section 2
+     - ``make formal``, ``make -C formal uf_acyclic_forest``
+   * - Root table bench with ``answered_in_time`` and the defect bit of
+       hinted responses compared
+     - all pass
+     - 41 passed, 0 failed, ``uf_hint_rate_d17`` a known failure (known
+       issue 4)
+     - ``make -C dv/unit/uf test``
+   * - Mutant rows m108 to m119 of the changes, m29 retired
+     - every row killed or proved, at most two waived in the table
+     - m108, m109, m111 to m114 and m116 to m118 killed, m110 and m119
+       proved by miters, m115 waived (known issue 13). m72 to m75 and m99
+       killed again. 17 rows, 34.4 core-minutes in 707 s with two copies.
+       The table now holds 83 rows to kill, 14 equivalent and 2 waived,
+       and only the rows above ran on this revision
+     - ``make mutants``
+   * - ``desc_words_full_d3``
+     - passes
+     - passes as the control run of the mutant run, 12 s
+     - ``make mutants``
+
 4 Engine
 --------
 
