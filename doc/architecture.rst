@@ -1705,7 +1705,11 @@ its request reached the head when that is later. ``cq_uf_pool_check``
 asserts both bounds (``wait_bounded``, ``head_walk_bounded``), and
 ``cq_uf_check`` asserts that the requests at the head see current table
 words (``head_side_current``), the condition under which acyclicity is
-proved (known issue 5).
+proved (known issue 5). A port with requests in flight therefore gets its
+next response within ``UF_ENTRIES*(UF_WAIT_BOUND + UF_WALK_BOUND + 4)``
+cycles, which allows one cycle each for the hand-off, a replay after the
+previous commit, a split commit and the response of every head, and
+``cq_uf_check`` asserts it (``answered_in_time``).
 
 The table holds 32 entries because each of the four lanes holds at most
 eight requests. The pool of 24 walkers and the table of 32 entries were

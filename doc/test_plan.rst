@@ -899,7 +899,8 @@ The Formal Proofs document gives their assumptions, depths and runtimes.
        a decode.
    * - ``uf_acyclic_forest``
      - bounded, 10
-     - Lane 0 from any acyclic forest. No cycle in the first commits.
+     - Lane 0 from any acyclic forest, with hints in the tree of ``a``.
+       No cycle in the first commits.
 
 2.7 Gate-level checks
 ~~~~~~~~~~~~~~~~~~~~~
