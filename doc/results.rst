@@ -166,7 +166,9 @@ regression, coverage and the measurement targets were not run again on it.
 The mutant run was ``make mutants MUTANT_JOBS=2 MUTANT_IDS="m72 m73 m74 m75
 m99 m108 m109 m110 m111 m112 m113 m114 m115 m116 m117 m118 m119"``, which
 also ran again the rows m72 to m75 and m99 whose neighbouring lines the
-hints changed. m97 was not run again.
+hints changed. m97, the other such row, was run alone by ``make mutants
+MUTANT_JOBS=2 MUTANT_IDS=m97`` and killed again by
+``engine_release_floor`` (229 s, 6.5 core-minutes).
 
 .. list-table:: Revision with root hints
    :header-rows: 1
