@@ -265,6 +265,14 @@ regression. That branch runs at full size in the measurement builds.
      - Every detector fires for several rounds while the output is held, the
        pool overruns with a final readout among the dropped rounds, and
        decoding recovers.
+   * - ``desc_words_full_d3``
+     - 5
+     - The output is held at d = 3 until the pool overruns and the pieces
+       of the dropped run, one per window top, fill the words of the
+       descriptor queue while its descriptors have room. TREADY must fall
+       (BACKPRESSURE in ``ERR_STATUS``), and the records stay bit-exact.
+       The residual syndrome of final readouts is not judged, because the
+       dropped rounds leave errors undecoded.
    * - ``disarm_claim_d5``
      - 5
      - ``CTRL.DISARM`` while the activation round holds its claim, with the
@@ -772,10 +780,10 @@ find of pass ``s`` it must lie in the tree of ``a`` at the start of step
 ``s``, as it does when ``cq_grow`` takes it from a response of an earlier
 step. The bench draws hints only under this rule and gives them only to
 members. A hinted request is checked as an unhinted one, except that its
-``defect`` bit is not compared. In the tests ``uf_hint_*`` a growth find
-that ends at a child tagged with its pass must also report that child in
-``root.root``, which is the root of ``a`` at the start of the step, or
-``a`` itself when it joined during the step.
+``defect`` bit must be 0 (architecture section 3.5). In the tests
+``uf_hint_*`` a growth find that ends at a child tagged with its pass must
+also report that child in ``root.root``, which is the root of ``a`` at the
+start of the step, or ``a`` itself when it joined during the step.
 
 The bench reads ``dv/tests/known_failures.txt``, given to it by its
 Makefile. A failed test that is listed there as ``unit_uf/NAME`` is
@@ -891,7 +899,8 @@ The Formal Proofs document gives their assumptions, depths and runtimes.
        a decode.
    * - ``uf_acyclic_forest``
      - bounded, 10
-     - Lane 0 from any acyclic forest. No cycle in the first commits.
+     - Lane 0 from any acyclic forest, with hints in the tree of ``a``.
+       No cycle in the first commits.
 
 2.7 Gate-level checks
 ~~~~~~~~~~~~~~~~~~~~~
