@@ -2,17 +2,18 @@
 # Makefile  Testbench builds and the test regression
 # =============================================================================
 
-ROOT           := $(abspath ..)
-VERILATOR      ?= verilator
-BUILD_D5       := $(ROOT)/build/tb_d5
-BUILD_D17      := $(ROOT)/build/tb_d17
-BUILD_MACRO    := $(ROOT)/build/tb_d17_macro
-BUILD_MACRO_D5 := $(ROOT)/build/tb_d5_macro
-RESULTS        := $(BUILD_D5)/results
-MODEL_DIR      := $(BUILD_D5)/model
-MODEL_LIB      := $(MODEL_DIR)/libcqmodel.a
-COVERAGE       := $(ROOT)/build/coverage
-BUILD_D5_COV   := $(COVERAGE)/tb_d5
+ROOT            := $(abspath ..)
+VERILATOR       ?= verilator
+BUILD_D5        := $(ROOT)/build/tb_d5
+BUILD_D17       := $(ROOT)/build/tb_d17
+BUILD_MACRO     := $(ROOT)/build/tb_d17_macro
+BUILD_MACRO_D5  := $(ROOT)/build/tb_d5_macro
+RESULTS         := $(BUILD_D5)/results
+MODEL_DIR       := $(BUILD_D5)/model
+MODEL_LIB       := $(MODEL_DIR)/libcqmodel.a
+COVERAGE        := $(ROOT)/build/coverage
+BUILD_D5_COV    := $(COVERAGE)/tb_d5
+BUILD_MACRO_COV := $(COVERAGE)/tb_d17_macro
 
 include $(ROOT)/dv/ccache.mk
 include $(ROOT)/dv/compile.mk
@@ -35,11 +36,15 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# The d5 top-level build and the root table and engine benches of the
+# The top-level builds and the root table and engine benches of the
 # regression go through the coverage wrapper, so that the regression is also
 # the coverage run. Each of their runs writes COVERAGE_DATA/<result name>.dat,
 # and COVERAGE_RUNS lists those runs with their results once the regression
-# ends. The d17 builds and the other unit benches stay plain.
+# ends. The other unit benches stay plain.
+#
+# The d17 macro build counts rtl/common alone (COVERAGE_SCOPE_COMMON), for
+# the macro branch of the RAM wrappers. Counters in the units and cover
+# points would slow the full-size tests and add nothing that d5 misses.
 COVERAGE_DATA    := $(COVERAGE)/data
 COVERAGE_RUNS    := $(COVERAGE)/runs.tsv
 COVERAGE_WRAPPER := $(ROOT)/dv/coverage/verilator_cov.sh
@@ -47,17 +52,20 @@ COVER_SOURCES    := $(ROOT)/rtl/check/cq_cover_points.sv $(COVERAGE_WRAPPER) \
                     $(wildcard $(ROOT)/dv/coverage/*.sv $(ROOT)/dv/coverage/*.vlt \
                                $(ROOT)/dv/coverage/*.cpp)
 
+COVERAGE_SCOPE_COMMON := $(ROOT)/dv/coverage/coverage_scope_common.vlt
+
 # The top-level link needs Verilator's coverage runtime and the file writer
 COVERAGE_RUNTIME := verilated_cov.o cq_coverage_dump.o
 
 # Make arguments and run environment of the covered unit benches, by unit
-UNIT_ARGS_uf     := BUILD=$(COVERAGE)/unit_uf VERILATOR=$(COVERAGE_WRAPPER) \
-                    EXTRA_DEPENDS="$(COVER_SOURCES)"
-UNIT_ARGS_engine := BUILD=$(COVERAGE)/unit_engine VERILATOR=$(COVERAGE_WRAPPER) \
-                    EXTRA_DEPENDS="$(COVER_SOURCES)"
-RUN_ENV_uf       := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=unit_uf
-RUN_ENV_engine   := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=unit_engine_
-RUN_ENV_d5       := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=d5
+UNIT_ARGS_uf      := BUILD=$(COVERAGE)/unit_uf VERILATOR=$(COVERAGE_WRAPPER) \
+                     EXTRA_DEPENDS="$(COVER_SOURCES)"
+UNIT_ARGS_engine  := BUILD=$(COVERAGE)/unit_engine VERILATOR=$(COVERAGE_WRAPPER) \
+                     EXTRA_DEPENDS="$(COVER_SOURCES)"
+RUN_ENV_uf        := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=unit_uf
+RUN_ENV_engine    := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=unit_engine_
+RUN_ENV_d5        := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=d5
+RUN_ENV_d17_macro := CQ_COVERAGE_DIR=$(COVERAGE_DATA) CQ_COVERAGE_NAME=d17_macro
 
 # Tests that fail on a listed known issue
 KNOWN := $(ROOT)/dv/tests/known_failures.txt
@@ -86,7 +94,7 @@ BUILD_JOBS ?= -j 2
 TB_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
 RUNTIME    := verilated.o verilated_threads.o
 
-.PHONY: test regression build build-d5 build-d5_cov build-d17 build-d17_macro model-lib unit-tests top-tests \
+.PHONY: test regression build build-d5 build-d5_cov build-d17 build-d17_macro build-d17_macro_cov model-lib unit-tests top-tests \
         clean FORCE
 
 # -----------------------------------------------------------------------------
@@ -102,8 +110,9 @@ JOBS ?= 4
 # those its binary lists unless TESTS_<name> names them. A new build needs
 # its name in TOP_BUILDS, its TOP_FOLDER_<name> made with tb_build, and
 # TESTS_<name> when it runs only some of the tests. Its results are then
-# named <name>_<test> and counted with the others. The d5 build of the
-# regression is the coverage build, and build-d5 stays plain.
+# named <name>_<test> and counted with the others. The d5 and d17_macro
+# builds of the regression are coverage builds, and build-d5 and
+# build-d17_macro stay plain.
 #
 # The full-size tests run on the build with the SRAM macro models only. The
 # plain full-size build (build-d17) is not part of the regression. A second
@@ -111,7 +120,7 @@ JOBS ?= 4
 # behavioural RAM branch runs in the d5 build and in the measurement builds.
 TOP_BUILDS           := d17_macro d5
 TOP_FOLDER_d5        := $(BUILD_D5_COV)
-TOP_FOLDER_d17_macro := $(BUILD_MACRO)
+TOP_FOLDER_d17_macro := $(BUILD_MACRO_COV)
 
 test:
 	@rm -rf $(RESULTS) $(COVERAGE_DATA) $(COVERAGE_RUNS)
@@ -145,9 +154,9 @@ coverage-runs:
 	  [ -f "$$file" ] || continue; \
 	  read passed failed name < "$$file"; \
 	  case $$name in \
-	    build_d5 | build_unit_engine) result=nobuild ;; \
+	    build_d5 | build_d17_macro | build_unit_engine) result=nobuild ;; \
 	    unit_engine_parts) result=norun ;; \
-	    d5_* | unit_uf | unit_engine_*) \
+	    d5_* | d17_macro_* | unit_uf | unit_engine_*) \
 	      if [ "$$failed" = 0 ] && [ "$$passed" -gt 0 ]; then result=pass; \
 	      elif grep -v '^#' $(KNOWN) | awk '{ print $$1 }' | grep -qx "$$name"; then result=known; \
 	      else result=fail; fi ;; \
@@ -311,6 +320,8 @@ build-d5_cov: $(BUILD_D5_COV)/Vcq_top
 
 build-d17_macro: $(BUILD_MACRO)/Vcq_top
 
+build-d17_macro_cov: $(BUILD_MACRO_COV)/Vcq_top
+
 # The model's own Makefile builds its library, here into this build folder
 model-lib: FORCE
 	$(MAKE) -C model lib BUILD=$(MODEL_DIR)
@@ -349,6 +360,11 @@ MACRO_FILES := $(wildcard $(ROOT)/dv/sram/*.sv $(ROOT)/dv/sram/*.f)
 $(eval $(call tb_build,$(BUILD_MACRO),17,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f))
 
 $(BUILD_MACRO)/Vcq_top__ALL.a: $(MACRO_FILES)
+
+# The regression's macro build, with coverage of rtl/common
+$(eval $(call tb_build,$(BUILD_MACRO_COV),17,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f $(COVERAGE_SCOPE_COMMON),$(COVERAGE_WRAPPER),$(COVERAGE_RUNTIME)))
+
+$(BUILD_MACRO_COV)/Vcq_top__ALL.a: $(MACRO_FILES) $(COVER_SOURCES)
 
 $(eval $(call tb_build,$(BUILD_MACRO_D5),5,+define+CQ_SRAM_MACROS -f dv/sram/sram_models.f))
 
