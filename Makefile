@@ -11,7 +11,7 @@ CHECKS     := rtl/cq_check_files.f
 # Yosys's abc hangs on a long TMPDIR
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth sta unit-size pnr gate clean
+.PHONY: lint select-check elab test synth sta unit-size pnr gate clean
 
 # Every RTL and checker file must be left unchanged by the formatter with the
 # settings of FORMAT_FLAGS. Verible takes several files with --verify only
@@ -36,6 +36,34 @@ lint:
 	@echo "format $(words $(RTL_SOURCES)) files"
 	@verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify --inplace $(RTL_SOURCES) || \
 	  { echo "lint: files above differ from the format of $(FORMAT_FLAGS)"; exit 1; }
+	@$(MAKE) --no-print-directory select-check
+
+# Synthesis reads the design through slang, which gives a bit-select or
+# part-select of a variable declared with a signed typedef a signed type.
+# Verilator follows the language rule, so no simulation of the RTL shows
+# the fault. The check reads each build as synthesis elaborates it, with the
+# macros as unknown modules, and fails on every select whose signedness
+# differs from the language rule. Both builds are checked before it fails.
+SELECT_CHECK := $(BUILD)/select_check
+
+select-check:
+	@for tool in slang python3; do \
+	  command -v $$tool > /dev/null || { echo "select check: could not run: $$tool not found"; exit 2; }; \
+	done
+	@rm -rf $(SELECT_CHECK)
+	@mkdir -p $(SELECT_CHECK)
+	@start=$$(date +%s%N); \
+	asts=; \
+	for list in $(FILE_LISTS); do \
+	  ast=$(SELECT_CHECK)/$$(basename $$list .f).json; \
+	  slang -q -D SYNTHESIS --ignore-unknown-modules -f $$list --top $(TOP) \
+	    --ast-json $$ast --ast-json-source-info || { echo "select check: could not run: slang failed on $$list"; exit 2; }; \
+	  asts="$$asts $$ast"; \
+	done; \
+	python3 syn/select_check.py $$asts; \
+	result=$$?; \
+	awk -v ns=$$(( $$(date +%s%N) - start )) 'BEGIN { printf "select check: wall time %.1f s\n", ns / 1e9 }'; \
+	exit $$result
 
 # Formats every RTL and checker file in place
 .PHONY: format

@@ -308,14 +308,34 @@ that of qubit (1,0)), and seven short d = 3 and d = 5 tests with syndrome
 traffic failed in the same way on the slang elaboration, each with a
 correction moved to another edge of the same defect or lost.
 
-The two variables are declared with plain signed types, and no select in
-the design has a signed type in the slang elaboration. The ``gate_elab``
+The two variables are declared with plain signed types. The ``gate_elab``
 check of ``make gate`` runs the seven tests on the design as slang
-elaborates it and passes. Nothing in ``make lint`` looks for such a select,
-so the fault can come back with new code until ``gate_elab`` runs, and
-``.ci/run`` does not run ``make gate``. On the netlist of this revision the
-three checks of ``make gate`` pass, ``gate_d3`` with 275 records bit-exact
-with the model.
+elaborates it and passes. On the netlist of this revision the three checks
+of ``make gate`` pass, ``gate_d3`` with 275 records bit-exact with the
+model.
+
+``make lint``, and so ``.ci/run``, ends with the select check (``make
+select-check``). It elaborates both shipped builds with the slang 11.0
+command-line tool as synthesis reads them (``SYNTHESIS`` defined, the macro
+branch of the RAM wrappers, the macros as unknown modules) and fails on
+every bit-select, part-select or element select whose signedness in
+slang's JSON syntax tree differs from the language rule. On a copy of the
+RTL with the two variables of ``cq_graph_query`` declared with the signed
+typedef again it reports both selects in both builds. On this revision it
+finds none in 11,278 selects of the full-size build and 5,261 of the
+reduced build.
+
+The check does not cover the following:
+
+* a wrong width or value of a select whose signedness is right, and wrong
+  typing of any other kind of expression
+* the lowering of the syntax tree by ``read_slang`` in Yosys, which only
+  ``gate_elab`` and the netlist checks of ``make gate`` exercise
+* the element of a packed array of a named type when the array type is
+  itself named, whose element type is taken from the select, because the
+  JSON output gives the array in builtin words
+* code outside the synthesized builds (the ``VERILATOR`` branches, the
+  checkers and the testbenches)
 
 10 SRAM macro models
 --------------------

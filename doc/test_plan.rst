@@ -953,6 +953,11 @@ HOLE. Every record is compared with the model. The input is paced with
 random gaps between and inside packets but is never stalled by the design,
 because only a full descriptor queue lowers ``s_axis_tready``.
 
+``make lint`` ends with ``make select-check``, which looks in the slang
+elaboration of both builds for the select fault of known issue 8 without a
+simulation. It runs in ``.ci/run`` and takes a few seconds, while
+``gate_elab`` stays outside it.
+
 ``make -C dv gate-reset-rtl`` runs the reset bench on the RTL as Yosys
 elaborates it (``dv/gate/rtl_netlist.tcl``), with the macro models, to
 show that the bench runs when no netlist is at hand. It is not a
