@@ -54,8 +54,9 @@ COVER_SOURCES    := $(ROOT)/rtl/check/cq_cover_points.sv $(COVERAGE_WRAPPER) \
 
 COVERAGE_SCOPE_COMMON := $(ROOT)/dv/coverage/coverage_scope_common.vlt
 
-# The top-level link needs Verilator's coverage runtime and the file writer
-COVERAGE_RUNTIME := verilated_cov.o cq_coverage_dump.o
+# The top-level link needs Verilator's coverage runtime and the file writer,
+# which takes its model from the DPI scope of the call
+COVERAGE_RUNTIME := verilated_cov.o verilated_dpi.o cq_coverage_dump.o
 
 # Make arguments and run environment of the covered unit benches, by unit
 UNIT_ARGS_uf      := BUILD=$(COVERAGE)/unit_uf VERILATOR=$(COVERAGE_WRAPPER) \
@@ -341,6 +342,7 @@ $(1)/Vcq_top__ALL.a: $(RTL_FILES)
 	  Vcq_top__ALL.a $(RUNTIME) $(5)
 
 $(1)/Vcq_top: $(1)/Vcq_top__ALL.a $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIB)
+	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) USER_CPPFLAGS="$(ALIAS_LIMITS)" $(RUNTIME) $(5)
 	$(MAKE) -C $(1) -f Vcq_top.mk $(BUILD_JOBS) $(OPT_FLAGS) VPATH=$(TB_DIR) \
 	  USER_CPPFLAGS="$(CXX_FLAGS) -DTB_MAX_DISTANCE=$(2)" $(TB_OBJECTS)
 	cd $(1) && $(CXX) $(TB_OBJECTS) Vcq_top__ALL.a $(RUNTIME) $(5) $(MODEL_LIB) -pthread -lpthread -latomic -o Vcq_top

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module cq_coverage_dump;
-  import "DPI-C" function void cq_coverage_write();
+  import "DPI-C" context function void cq_coverage_write();
 
   // The testbenches call final() on the model but never write coverage
   final cq_coverage_write();
