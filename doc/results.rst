@@ -104,11 +104,15 @@ the SRAM macro models.
      - 141 passed, 0 failed, no known failure, in 56 minutes with one
        slot in the two-core ``.ci/run``
      - ``make test``
-   * - Line and branch coverage of ``rtl/units``
+   * - Line and branch coverage of the shipped files
      - 90 %, every cover point hit
-     - 96.6 %, 65 of 65 cover points hit, one of them a bench point of
-       the root table bench (test plan section 4), from the regression of
-       the same run
+     - 96.0 % of lines and 97.5 % of branches in total, 65 of 65 cover
+       points hit, one of them a bench point of the root table bench
+       (test plan section 4). Three files are below 90 %:
+       ``cq_ingress_events`` (39.3 % of lines, 64.2 % of branches),
+       ``cq_cfg_bank`` (82.1 % of lines) and ``cq_peel_tree`` (85.0 % of
+       branches). The macro branch of the RAM wrappers is not counted,
+       because the d17 macro build wrote no point of ``rtl/common``.
      - ``make coverage``
    * - Mutants killed
      - every row killed, at most two waived

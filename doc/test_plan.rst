@@ -1364,8 +1364,8 @@ Coverage is taken from the regression of ``make test``, which builds the
 benches below through ``dv/coverage/verilator_cov.sh``. The script adds
 ``--coverage-line --coverage-user`` and the cover sources to the usual
 Verilator options, so every test of these benches runs once, with its
-usual seed, and is counted both as a test and for coverage. The d17 build
-and the support table and RAM wrapper testbenches are built without
+usual seed, and is counted both as a test and for coverage. The plain d17
+build and the support table and RAM wrapper testbenches are built without
 coverage. The builds with coverage are listed below.
 
 .. list-table:: Builds with coverage
@@ -1378,6 +1378,10 @@ coverage. The builds with coverage are listed below.
    * - ``build/coverage/tb_d5``
      - ``dv/tb`` at MAX_DISTANCE 5
      - every test of the MAX_DISTANCE 5 build
+   * - ``build/coverage/tb_d17_macro``
+     - ``dv/tb`` at MAX_DISTANCE 17 with the SRAM macro models, counted in
+       ``rtl/common`` only
+     - every test of the MAX_DISTANCE 17 build
    * - ``build/coverage/unit_uf``
      - ``dv/unit/uf``
      - every root table test
@@ -1387,9 +1391,13 @@ coverage. The builds with coverage are listed below.
 
 Line coverage is collected only in the files that the figures of section
 5.2 count. ``dv/coverage/coverage_scope.vlt`` turns it off in the checkers
-other than ``cq_cover_points``, in ``rtl/common`` and in the bench wrappers,
-because their counters slow the simulation down and add to no figure. Every
-line and arm of ``rtl/units`` and every cover point keeps its counter.
+other than ``cq_cover_points`` and in the bench wrappers, because their
+counters slow the simulation down and add to no figure. The d5 builds
+simulate the behavioural branch of the RAM wrappers and the d17 macro build
+the macro branch, so the d17 macro build keeps the counters of
+``rtl/common`` alone (``coverage_scope_common.vlt``). The counters in the
+units would slow its full-size tests and add nothing that the d5 build
+misses.
 
 Each run writes its own coverage file,
 ``build/coverage/data/<result name>.dat``, when the model ends. When the
@@ -1408,20 +1416,31 @@ reports.
 5.2 Figures
 ~~~~~~~~~~~
 
-Coverage is counted over ``rtl/units/*.sv`` only. A line is a source line
-named by a Verilator line point (a statement block or the body of a
-decision), and it is covered when a point naming it was hit in any run and
-any instance. A branch arm is a Verilator branch point (each arm of an
-``if`` and of a conditional operator) or a case item, and it is covered
-when it was hit. The figure of a unit, and the total, is the number of
-covered lines and arms over the number of lines and arms. Files are grouped
-into units by name, so ``cq_grow_lane.sv`` counts to ``cq_grow``.
+Coverage is counted over every file of the shipped file lists
+(``rtl/cq_d17.f`` and ``rtl/cq_d5.f``). A line is a source line named by a
+Verilator line point (a statement block or the body of a decision), and it
+is covered when a point naming it was hit in any run and any instance. A
+branch arm is a Verilator branch point (each arm of an ``if`` and of a
+conditional operator) or a case item, and it is covered when it was hit.
+The summary gives the line figure and the branch figure of every file, of
+every folder and in total.
 
-The target is met when the total reaches 90% and every cover point of
-section 4 was hit in at least one run of a bench that drives the units as
-``cq_top`` does, that is a top-level run or the engine testbench. The
-summary lists the largest uncovered regions (runs of uncovered lines with
-the arms missed inside them) so that tests can be asked for.
+Verilator gives no point to instances, interface declarations, type
+declarations and continuous assignments. A shipped file that holds no
+process and no decision inside a function or task, such as ``cq_top.sv``,
+``cq_graph.sv`` and the interfaces, is named in the summary as holding
+nothing to count. A shipped file that holds either but has no point in the
+data fails the run unless it is excluded whole (section 5.4). The checkers
+of ``rtl/check`` are bound in simulation only and are not shipped, so their
+lines are not counted and only the cover points of ``cq_cover_points`` are
+read from them.
+
+The target is met when the total line figure and the total branch figure
+each reach 90% and every cover point of section 4 was hit in at least one
+run of a bench that drives the units as ``cq_top`` does, that is a
+top-level run or the engine testbench. A file below 90% is marked in the
+summary. The summary lists the largest uncovered regions (runs of uncovered
+lines with the arms missed inside them) so that tests can be asked for.
 
 The summary also names, for every cover point, the benches whose runs hit
 it (``top`` for the top-level runs, ``unit_engine`` and ``unit_uf`` for the
@@ -1448,17 +1467,18 @@ than a met target ends the run with a non-zero exit status.
    * - Outcome
      - Printed at the end of the summary
    * - Target met
-     - ``coverage: NN.N% (target 90%)``
+     - ``coverage: lines NN.N%, branches NN.N% (target 90% of each)``
    * - Miss
-     - ``MISS`` for every cover point not hit and for a total below 90%,
-       ``FAIL`` for every failed test (its coverage up to the failure is
-       still counted), then the figure line
+     - ``MISS`` for every cover point not hit and for a total line or
+       branch figure below 90%, ``FAIL`` for every failed test (its
+       coverage up to the failure is still counted), then the figure line
    * - Could not run
      - ``coverage: could not run:`` with the reason, when a tool or file is
        missing, a build failed, ``make test`` listed no run, a listed run
-       wrote no coverage file, a coverage line could not be parsed, an
-       exclusion is malformed or matches no point, or a bench point row is
-       malformed or stale
+       wrote no coverage file, a coverage line could not be parsed, a file
+       list could not be read, a shipped file with a process or decision
+       has no point, an exclusion is malformed or matches no point, or a
+       bench point row is malformed or stale
 
 5.4 Exclusions
 ~~~~~~~~~~~~~~
@@ -1473,6 +1493,14 @@ reached. Code is never excluded because no test reaches it, because that
 is a missing test. A row that matches no coverage point fails the run, so
 rows are removed together with the code they cover. A row whose reason has
 fewer than three words also fails the run.
+
+A row with ``file`` in place of the lines excludes a whole shipped file of
+which the data holds no point although it has decisions. Verilator 5.052
+inlines a package function called at run time without a point of its own
+and does not write the points of a constant function, so the packages
+``cq_pkg``, ``cq_uf_pkg``, ``cq_grow_pkg`` and ``cq_sram_pkg`` are excluded
+this way and their decisions are not counted. Such a row fails the run as
+stale once the file has a point in the data.
 
 6 Arm Checks
 ------------

@@ -13,6 +13,9 @@ PYTHON   ?= python3
 SHELL    := /bin/bash
 TARGET   ?= 90
 
+# Every file of the shipped builds is counted or shown to hold nothing to count
+FILE_LISTS ?= rtl/cq_d17.f rtl/cq_d5.f
+
 # The regression of make test builds the covered benches through
 # verilator_cov.sh and leaves one coverage file per run in DATA, listed with
 # its result in RUNS (dv/Makefile). The report merges the files that RUNS
@@ -61,6 +64,7 @@ report:
 	  --exclusions $(HERE)/exclusions.tsv \
 	  --cover-source $(ROOT)/rtl/check/cq_cover_points.sv \
 	  --bench-points $(HERE)/bench_points.tsv \
+	  --file-lists $(FILE_LISTS) \
 	  --target $(TARGET) | tee $(REPORT)/summary.txt; \
 	 exit $${PIPESTATUS[0]}
 

@@ -10,7 +10,13 @@ import re
 import sys
 from collections import defaultdict
 
-UNIT_FILE = re.compile(r"^rtl/units/[^/]+\.sv$")
+# Verilator counts the statements of processes and the decisions of
+# functions. A shipped file without either has nothing to count.
+PROCESS = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|final)\b")
+SUBROUTINE = re.compile(r"\b(function|task)\b(.*?)\bend(function|task)\b", re.DOTALL)
+DECISION = re.compile(r"\b(if|case|casez|casex)\b|\?")
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
+STRING = re.compile(r'"(?:\\.|[^"\\])*"')
 # Verilator's line points name the lines of a statement block; its branch
 # points and the case items of the line points are the arms of a decision
 KINDS = {
@@ -120,25 +126,33 @@ def read_exclusions(path, root):
             if len(columns) != 3:
                 raise CoverageError(f"{path}:{number}: want file, lines and reason separated by tabs")
             file_name, lines, reason = (column.strip() for column in columns)
-            match = LINE_SPEC.match(lines)
-            if not match:
-                raise CoverageError(f"{path}:{number}: line or range '{lines}' not understood")
             if len(reason.split()) < MIN_REASON_WORDS:
                 raise CoverageError(f"{path}:{number}: exclusion without a reason")
             if not os.path.isfile(os.path.join(root, file_name)):
                 raise CoverageError(f"{path}:{number}: no such file {file_name}")
+
+            # A whole file, for a shipped file that has no point in the data
+            if lines == "file":
+                rows.append({"where": f"{path}:{number}", "file": os.path.normpath(file_name),
+                             "first": None, "last": None, "used": 0, "reason": reason})
+                continue
+            match = LINE_SPEC.match(lines)
+            if not match:
+                raise CoverageError(f"{path}:{number}: line or range '{lines}' not understood")
             first = int(match.group(1))
             last = int(match.group(2) or first)
             if last < first:
                 raise CoverageError(f"{path}:{number}: range runs backwards")
             rows.append({"where": f"{path}:{number}", "file": os.path.normpath(file_name),
-                         "first": first, "last": last, "used": 0})
+                         "first": first, "last": last, "used": 0, "reason": reason})
     return rows
 
 
 def excluded(rows, file_name, line):
     hit = False
     for row in rows:
+        if row["first"] is None:
+            continue
         if row["file"] == file_name and row["first"] <= line <= row["last"]:
             row["used"] += 1
             hit = True
@@ -247,17 +261,74 @@ def shown(value):
     return f"{math.floor(value * 10) / 10:5.1f}%"
 
 
+NAME_WIDTH = 34
+
+
 def table_row(name, counts):
     lines_total, lines_hit, arms_total, arms_hit = counts
-    return (f"{name:<12} {lines_hit:>5}/{lines_total:<5} {shown(percent(lines_hit, lines_total))}"
+    return (f"{name:<{NAME_WIDTH}} {lines_hit:>5}/{lines_total:<5} {shown(percent(lines_hit, lines_total))}"
             f" {arms_hit:>5}/{arms_total:<5} {shown(percent(arms_hit, arms_total))}"
             f" {lines_hit + arms_hit:>5}/{lines_total + arms_total:<5}"
             f" {shown(percent(lines_hit + arms_hit, lines_total + arms_total))}")
 
 
-def unit_of(file_name):
-    stem = os.path.splitext(os.path.basename(file_name))[0]
-    return "_".join(stem.split("_")[:2])
+def directory_of(file_name):
+    directory = os.path.dirname(file_name)
+    return directory if directory != "rtl" else file_name
+
+
+# -----------------------------------------------------------------------------
+# Shipped files
+# -----------------------------------------------------------------------------
+def read_file_list(root, name, files, seen):
+    """Source files of a Verilator file list and of the lists it includes."""
+    if name in seen:
+        raise CoverageError(f"file list {name} includes itself")
+    seen.add(name)
+    path = os.path.join(root, name)
+    if not os.path.isfile(path):
+        raise CoverageError(f"no file list {name}")
+    with open(path, encoding="utf-8") as handle:
+        words = COMMENT.sub("", handle.read()).split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            if index + 1 == len(words):
+                raise CoverageError(f"{name}: -f without a file list")
+            read_file_list(root, os.path.normpath(words[index + 1]), files, seen)
+            index += 2
+            continue
+        if word.startswith(("+define+", "+incdir+")):
+            pass
+        elif word.startswith(("-", "+")):
+            raise CoverageError(f"{name}: option '{word}' not understood")
+        else:
+            file_name = os.path.normpath(word)
+            check_exists(root, file_name)
+            if file_name not in files:
+                files.append(file_name)
+        index += 1
+    seen.discard(name)
+
+
+def shipped_files(root, lists):
+    files = []
+    for name in lists:
+        read_file_list(root, os.path.normpath(name), files, set())
+    if not files:
+        raise CoverageError("the file lists name no source")
+    return files
+
+
+def countable(root, file_name):
+    """Whether the file holds a process, or a decision in a function or
+    task, that Verilator gives a point."""
+    with open(os.path.join(root, file_name), encoding="utf-8") as handle:
+        text = STRING.sub('""', COMMENT.sub("", handle.read()))
+    if PROCESS.search(text):
+        return True
+    return any(DECISION.search(body.group(2)) for body in SUBROUTINE.finditer(text))
 
 
 def is_arm(point_type, kind):
@@ -300,14 +371,14 @@ def regions(lines, arms):
     return found
 
 
-def unit_points(all_points, rows, root):
-    """Lines and decision arms of the units, less the excluded points."""
+def scope_points(all_points, rows, root, scope):
+    """Lines and decision arms of the shipped files, less the excluded points."""
     lines = {}
     arms = {}
     excluded_count = 0
     for key, point in all_points.items():
         file_name, line, _, kind, point_type = key
-        if not UNIT_FILE.match(file_name):
+        if file_name not in scope:
             continue
         check_exists(root, file_name)
         if point_type not in KINDS or kind not in KINDS[point_type]:
@@ -328,9 +399,7 @@ def unit_points(all_points, rows, root):
             entry["missed"] += 0 if hit else 1
             entry["modules"].update(point["modules"])
 
-    if not lines:
-        raise CoverageError("no line point of rtl/units in the data")
-    stale = [row["where"] for row in rows if row["used"] == 0]
+    stale = [row["where"] for row in rows if row["used"] == 0 and row["first"] is not None]
     if stale:
         raise CoverageError("exclusions that match no coverage point: " + ", ".join(stale))
     return lines, arms, excluded_count
@@ -360,6 +429,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
     parser.add_argument("--bench-points", required=True)
+    parser.add_argument("--file-lists", nargs="+", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
     root = os.path.abspath(args.root)
@@ -367,28 +437,65 @@ def main():
     all_points = read_points(args.data, root)
     rows = read_exclusions(args.exclusions, root)
     run_count, run_failures, run_misses, run_known, data_files = check_runs(args.runs)
-    lines, arms, excluded_count = unit_points(all_points, rows, root)
+    shipped = shipped_files(root, args.file_lists)
+    lines, arms, excluded_count = scope_points(all_points, rows, root, set(shipped))
 
-    tally = defaultdict(lambda: [0, 0, 0, 0])
+    # A shipped file is counted, holds nothing that Verilator counts, or is
+    # excluded whole because Verilator writes no point of it
+    with_points = {key[0] for key in all_points}
+    whole = {row["file"]: row for row in rows if row["first"] is None}
+    stale = [row["where"] for name, row in whole.items() if name in with_points or name not in shipped]
+    if stale:
+        raise CoverageError("whole-file exclusions of a file with points or of no shipped file: "
+                            + ", ".join(stale))
+    uncounted = [name for name in shipped if name not in with_points]
+    missing = [name for name in uncounted if name not in whole and countable(root, name)]
+    declarations = [name for name in uncounted if name not in whole and name not in missing]
+
+    by_file = defaultdict(lambda: [0, 0, 0, 0])
     for (file_name, _), entry in lines.items():
-        tally[unit_of(file_name)][0] += 1
-        tally[unit_of(file_name)][1] += 1 if entry["covered"] else 0
+        by_file[file_name][0] += 1
+        by_file[file_name][1] += 1 if entry["covered"] else 0
     for (file_name, _), entry in arms.items():
-        tally[unit_of(file_name)][2] += entry["points"]
-        tally[unit_of(file_name)][3] += entry["points"] - entry["missed"]
+        by_file[file_name][2] += entry["points"]
+        by_file[file_name][3] += entry["points"] - entry["missed"]
+    by_directory = defaultdict(lambda: [0, 0, 0, 0])
+    for file_name, counts in by_file.items():
+        by_directory[directory_of(file_name)] = [a + b for a, b in zip(by_directory[directory_of(file_name)], counts)]
+    sums = [sum(counts[index] for counts in by_file.values()) for index in range(4)]
+    header = f"  {'':<{NAME_WIDTH}} {'lines':>17} {'branch arms':>17} {'total':>17}"
 
-    print("Line and branch coverage of rtl/units")
+    print(f"Line and branch coverage of the {len(shipped)} files of {', '.join(args.file_lists)}")
     print()
-    print(f"  {'unit':<12} {'lines':>17} {'branch arms':>17} {'total':>17}")
-    sums = [0, 0, 0, 0]
-    for unit in sorted(tally):
-        sums = [a + b for a, b in zip(sums, tally[unit])]
-        print("  " + table_row(unit, tally[unit]))
+    print(header.replace(" " * (NAME_WIDTH + 2), "  file" + " " * (NAME_WIDTH - 4), 1))
+    for file_name in sorted(by_file):
+        print("  " + table_row(file_name, by_file[file_name]))
+    print()
+    print(header.replace(" " * (NAME_WIDTH + 2), "  directory" + " " * (NAME_WIDTH - 9), 1))
+    for directory in sorted(by_directory):
+        print("  " + table_row(directory, by_directory[directory]))
     print("  " + table_row("all", sums))
     lines_total, lines_hit, arms_total, arms_hit = sums
-    total = percent(lines_hit + arms_hit, lines_total + arms_total)
+    line_figure = percent(lines_hit, lines_total)
+    arm_figure = percent(arms_hit, arms_total)
     print()
     print(f"  {excluded_count} points excluded by {len(rows)} exclusion rows, {run_count} runs merged")
+
+    # The checkers are bound in simulation only and are not shipped. Their
+    # counters are off, and only the cover points below are read from them.
+    print()
+    print(f"Shipped files without a point, holding declarations, instances and continuous"
+          f" assignments only ({len(declarations)})")
+    print()
+    for name in declarations:
+        print(f"  {name}")
+    print()
+    print(f"Shipped files excluded whole ({len(whole)})")
+    print()
+    for name, row in sorted(whole.items()):
+        print(f"  {name:<{NAME_WIDTH}} {row['reason']}")
+    print()
+    print("rtl/check is not shipped, its checkers count only through the cover points")
 
     print()
     print("Largest uncovered regions (lines, missed arms)")
@@ -439,6 +546,8 @@ def main():
           f"{len(bench_points)} of them bench points")
 
     print()
+    for name in missing:
+        print(f"FAIL {name} is shipped and holds a process or decision, but has no point in the data")
     for message in run_failures:
         print(f"FAIL {message}")
     for message in run_misses:
@@ -447,14 +556,27 @@ def main():
         print(f"KNOWN {message}")
     for label in unhit:
         print(f"MISS {label}" + (f" ({notes[label]})" if label in notes else ""))
-    if total < args.target:
-        print(f"MISS line and branch coverage below {args.target:g}%")
+
+    # The target is on the totals, a file below it is shown but passes
+    for file_name in sorted(by_file):
+        file_lines = percent(by_file[file_name][1], by_file[file_name][0])
+        file_arms = percent(by_file[file_name][3], by_file[file_name][2])
+        if file_lines < args.target or file_arms < args.target:
+            print(f"BELOW {file_name}: lines {shown(file_lines).strip()}, branches {shown(file_arms).strip()}")
+    if line_figure < args.target:
+        print(f"MISS line coverage below {args.target:g}%")
+    if arm_figure < args.target:
+        print(f"MISS branch coverage below {args.target:g}%")
     if run_failures:
         print(f"coverage: could not run: {len(run_failures)} of {run_count} runs left no usable data")
         return EXIT_FAILURE
-    print(f"coverage: {math.floor(total * 10) / 10:.1f}% (target {args.target:g}%)")
+    if missing:
+        print(f"coverage: could not run: {len(missing)} shipped files missing from the count")
+        return EXIT_FAILURE
+    print(f"coverage: lines {math.floor(line_figure * 10) / 10:.1f}%, branches "
+          f"{math.floor(arm_figure * 10) / 10:.1f}% (target {args.target:g}% of each)")
 
-    if run_misses or unhit or total < args.target:
+    if run_misses or unhit or line_figure < args.target or arm_figure < args.target:
         return EXIT_MISS
     return 0
 
