@@ -1397,7 +1397,10 @@ simulate the behavioural branch of the RAM wrappers and the d17 macro build
 the macro branch, so the d17 macro build keeps the counters of
 ``rtl/common`` alone (``coverage_scope_common.vlt``). The counters in the
 units would slow its full-size tests and add nothing that the d5 build
-misses.
+misses. On this revision the d17 macro build writes no point of
+``rtl/common``, so the macro branch of the RAM wrappers is not counted. A
+likely cause, not yet checked, is that the pattern ``rtl/*.sv`` of
+``coverage_scope_common.vlt`` also matches the files of ``rtl/common``.
 
 Each run writes its own coverage file,
 ``build/coverage/data/<result name>.dat``, when the model ends. When the
