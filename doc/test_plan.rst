@@ -320,6 +320,37 @@ regression. That branch runs at full size in the measurement builds.
        reset with a record half sent. The test fails when no read of a
        register acts exactly four cycles, or exactly three cycles, after a
        change of its value.
+   * - ``reset_source_held_d5``
+     - 5
+     - Resets of one to three cycles with TVALID held high through them,
+       on the last beat of a packet or on a first beat that rises in the
+       first reset cycle. No beat may be taken in reset, the next packet
+       offered in the first cycle after reset is taken in the second, and
+       BACKPRESSURE is set by that stall.
+   * - ``reset_apb_held_d5``
+     - 5
+     - APB transfers with the setup cycle from one cycle before reset to the
+       last reset cycle, in resets of one and three cycles. pready stays low
+       in reset, and every transfer acts in the first cycle after reset and
+       completes in the second.
+   * - ``reset_apb_cut_d5``
+     - 5
+     - As ``reset_apb_held_d5``, with the setup two cycles before reset, so
+       that the second access cycle is the first reset cycle. Listed in
+       ``dv/tests/known_failures.txt``.
+   * - ``reset_record_held_d5``
+     - 5
+     - Resets with a record half sent, its next beat waiting or TREADY
+       kept high through reset. m_axis_tvalid stays low in reset and in the
+       first cycle after it, the counters and status registers read zero
+       after reset, and the first record after reset is of the first round
+       sent after it.
+   * - ``worst_latency_drop_run_d5``
+     - 5
+     - A run of dropped rounds across several window tops, made by holding
+       TREADY while rounds arrive. The first record of a window whose last
+       round is inside the run must set ``WORST_LATENCY``, read exactly.
+       Listed in ``dv/tests/known_failures.txt``.
    * - ``random_start_d17``
      - 17
      - Three power-ons of the block, each from its own random register and

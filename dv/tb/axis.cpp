@@ -17,7 +17,8 @@ uint64_t Packet::tuser() const {
 
 SourcePins AxisSource::drive(uint64_t cycle, bool in_reset) {
   SourcePins pins;
-  if (in_reset) return pins;
+  if (in_reset) return holding_ ? held_ : pins;
+  holding_ = false;
 
   if (!active_) {
     if (queue_.empty() || cycle < queue_.front().not_before) return pins;
@@ -66,7 +67,16 @@ void AxisSource::sample(uint64_t cycle, bool ready) {
   presenting_ = false;
 }
 
+// A held beat is the next one of the packet in flight, shown through every
+// reset cycle even when the source was still waiting out its gap
 void AxisSource::flush() {
+  holding_ = hold_in_reset_ && active_;
+  if (holding_) {
+    held_.valid = 1;
+    held_.data = current_.beats[beat_];
+    held_.last = beat_ + 1 == current_.beats.size() ? 1 : 0;
+    held_.user = current_.tuser();
+  }
   queue_.clear();
   active_ = false;
   presenting_ = false;
@@ -76,7 +86,7 @@ void AxisSource::flush() {
 // Record sink
 // -----------------------------------------------------------------------------
 uint8_t AxisSink::drive(Random& random, bool in_reset) {
-  if (in_reset) {
+  if (in_reset && !ready_in_reset_) {
     ready_ = 0;
   } else if (hold_) {
     ready_ = 0;

@@ -47,8 +47,12 @@ class AxisSource {
   bool in_packet() const { return active_ && beat_ > 0; }
   size_t queued() const { return queue_.size() + (active_ ? 1 : 0); }
 
-  // Pins for this cycle; valid stays low in reset
+  // Pins for this cycle, with valid low in reset unless a beat is held
   SourcePins drive(uint64_t cycle, bool in_reset);
+
+  // Keeps TVALID high through reset with the next beat of the packet in
+  // flight, as a master outside the reset would
+  void set_hold_in_reset(bool hold) { hold_in_reset_ = hold; }
 
   // Handshake of this cycle, sampled before the clock edge
   void sample(uint64_t cycle, bool ready);
@@ -63,6 +67,9 @@ class AxisSource {
   size_t beat_ = 0;
   int wait_ = 0;
   bool presenting_ = false;
+  bool hold_in_reset_ = false;
+  bool holding_ = false;
+  SourcePins held_;
 };
 
 // -----------------------------------------------------------------------------
@@ -82,6 +89,9 @@ class AxisSink {
   // Probability that TREADY is low in a cycle; hold forces it low
   void set_stall(double probability) { stall_ = probability; }
   void set_hold(bool hold) { hold_ = hold; }
+
+  // TREADY driven in reset as outside it, in place of low
+  void set_ready_in_reset(bool ready) { ready_in_reset_ = ready; }
   bool receiving() const { return !partial_.beats.empty(); }
 
   uint8_t drive(Random& random, bool in_reset);
@@ -93,6 +103,7 @@ class AxisSink {
  private:
   double stall_ = 0.0;
   bool hold_ = false;
+  bool ready_in_reset_ = false;
   uint8_t ready_ = 0;
   bool waiting_ = false;
   uint64_t waiting_data_ = 0;

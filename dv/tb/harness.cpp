@@ -108,6 +108,10 @@ void Harness::step() {
     sink.flush();
     scoreboard.reset();
     judge.clear();
+
+    // A transfer that acted but did not complete before reset waits out the
+    // reset and acts again in the first cycle after it
+    apb_expected_.clear();
   }
 
   // inputs of this cycle
@@ -133,6 +137,19 @@ void Harness::step() {
   top_->eval();
   context_->timeInc(5);
 
+  if (on_levels && !diagnosing_) {
+    PortLevels levels;
+    levels.cycle = cycle_;
+    levels.reset = resetting;
+    levels.in_valid = source_pins.valid;
+    levels.in_ready = top_->s_axis_tready;
+    levels.out_valid = top_->m_axis_tvalid;
+    levels.out_ready = ready;
+    levels.apb_access = apb_pins.psel && apb_pins.penable;
+    levels.pready = top_->pready;
+    on_levels(levels);
+  }
+
   // handshakes, sampled before the edge; after a failure only the register
   // reads of the report go on
   if (diagnosing_) {
@@ -154,7 +171,7 @@ void Harness::step() {
   }
   // Every transfer takes one wait state: pready is high exactly in the cycle
   // after its first access cycle outside reset
-  if (cycle_ > 0 && !after_reset_edge_) {
+  if (cycle_ > 0 && !after_reset_edge_ && !resetting) {
     if (top_->pready && !apb_acting_) fail("pready high without a wait state");
     if (!top_->pready && apb_acting_) fail("pready low in the second access cycle");
   }

@@ -119,6 +119,19 @@ class Harness {
   std::function<void()> on_cycle;
   std::function<void(const Packet&)> on_packet_start;
 
+  // Handshake signals of one cycle, sampled before its clock edge
+  struct PortLevels {
+    uint64_t cycle = 0;
+    bool reset = false;
+    bool in_valid = false;
+    bool in_ready = false;
+    bool out_valid = false;
+    bool out_ready = false;
+    bool apb_access = false;
+    bool pready = false;
+  };
+  std::function<void(const PortLevels&)> on_levels;
+
   // Builds a bank of this build with every field present set as at reset
   cqm::Bank default_bank(int distance, int window) const;
 

@@ -47,6 +47,10 @@ class StatusMeter {
   uint64_t worst_backlog() const { return points_.empty() ? 0 : points_.back().worst_backlog; }
   uint64_t worst_latency() const { return points_.empty() ? 0 : points_.back().worst_latency; }
 
+  // Record that set the worst latency, and the last round of its window
+  uint32_t worst_round() const { return points_.empty() ? 0 : points_.back().worst_round; }
+  uint32_t worst_last_round() const { return points_.empty() ? 0 : points_.back().worst_last_round; }
+
  private:
   // State after the transfers of one cycle; cycles without a transfer keep
   // the state of the point before them

@@ -4,10 +4,12 @@
 
 #include "tests.h"
 
+#include <cstdint>
 #include <cstdio>
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -856,6 +858,293 @@ void reset_mid_traffic_d5(Harness& h) {
   h.note("reset inside a packet, " + std::to_string(h.records_seen()) + " records so far");
   round = 42;
   reset_into_traffic(h, noise, round++, 2);
+  send_segment(h, noise, round, 20);
+  finish(h, 200000);
+}
+
+// Reset cycles of one reset, counted from its first
+struct ResetWindow {
+  uint64_t first = 0;
+  int cycles = 0;
+
+  uint64_t first_after() const { return first + static_cast<uint64_t>(cycles); }
+  std::string where(uint64_t cycle) const {
+    return "reset cycle " + std::to_string(cycle - first) + " of " + std::to_string(cycles) + " (cycle " +
+           std::to_string(cycle) + ")";
+  }
+};
+
+// Steps up to the cycle before first, then holds rst_n low from first on
+void reset_at(Harness& h, ResetWindow& reset, uint64_t first, int cycles) {
+  if (h.cycle() > first) h.fail("reset planned for cycle " + std::to_string(first) + " already passed");
+  while (h.cycle() < first) h.step();
+  reset.first = first;
+  reset.cycles = cycles;
+  h.assert_reset(cycles);
+  h.step();
+}
+
+// Resets that find the source with TVALID high, its beat held through every
+// reset cycle by a master outside the reset. Either the last beat of a packet
+// whose first beat was taken just before reset, or the first beat of a packet
+// whose TVALID rises in the first reset cycle. The next packet is offered from
+// the first cycle after reset, where TREADY is still low, and its first beat
+// is taken in the second.
+void reset_source_held_d5(Harness& h) {
+  power_up(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  h.sink.set_stall(0.2);
+  h.source.set_hold_in_reset(true);
+  Noise noise(h.patch, 38);
+  noise.set_rates(0.01, 0.01);
+  noise.set_junk(true);
+  const int beats = h.patch.packet_beats();
+
+  ResetWindow reset;
+  int offered = 0;
+  h.on_levels = [&](const Harness::PortLevels& levels) {
+    if (!levels.reset) return;
+    if (levels.in_valid) offered++;
+    if (levels.in_valid && levels.in_ready) h.fail("input beat taken in " + reset.where(levels.cycle));
+  };
+
+  std::map<uint32_t, uint64_t> first_cycles;
+  h.on_packet_start = [&first_cycles](const Packet& packet) { first_cycles[packet.round] = packet.first_cycle; };
+
+  uint32_t round = 100;
+  send_segment(h, noise, round, 20);
+
+  const struct {
+    int held_beat;
+    int cycles;
+  } cases[4] = {{beats - 1, 1}, {0, 1}, {beats - 1, 3}, {0, 2}};
+  for (const auto& entry : cases) {
+    send_rounds(h, noise, round, 8);
+    h.run_until([&h] { return h.source.idle(); }, 5000, "rounds before the reset");
+
+    // the packet cut by reset, with its earlier beats taken back to back
+    const uint64_t first = h.cycle() + 10;
+    Packet cut = noisy_packet(h, noise, round++, false);
+    cut.gaps.assign(cut.beats.size(), 0);
+    cut.not_before = first - static_cast<uint64_t>(entry.held_beat);
+    if (entry.held_beat == 0) {
+      cut.not_before = first - 1;
+      cut.gaps[0] = 1;
+    }
+    h.send(cut);
+
+    offered = 0;
+    reset_at(h, reset, first, entry.cycles);
+    const std::string what = "beat " + std::to_string(entry.held_beat) + " held through " +
+                             std::to_string(entry.cycles) + " reset cycles";
+    if (entry.held_beat > 0 && first_cycles[cut.round] != cut.not_before)
+      h.fail(what + ": first beat of the cut packet taken in cycle " + std::to_string(first_cycles[cut.round]) +
+             ", planned " + std::to_string(cut.not_before) + ", case not reached");
+
+    // first beat of the next packet offered in the first cycle after reset
+    noise.new_patch();
+    const uint64_t first_after = reset.first_after();
+    Packet next = noisy_packet(h, noise, round++, false);
+    next.not_before = first_after;
+    next.gaps.assign(next.beats.size(), 0);
+    h.send(next);
+    h.set_next_slot(first_after + 96);
+    send_segment(h, noise, round, 12);
+    h.run_until([&] { return first_cycles.count(next.round) != 0; }, 1000, "first beat after reset");
+    if (offered != entry.cycles)
+      h.fail(what + ": TVALID high in " + std::to_string(offered) + " of the reset cycles, case not reached");
+    if (first_cycles[next.round] != first_after + 1)
+      h.fail(what + ": first beat after reset taken in cycle " + std::to_string(first_cycles[next.round]) +
+             ", expected " + std::to_string(first_after + 1) + ", the second cycle after reset");
+
+    // the stall of the first cycle after reset sets BACKPRESSURE
+    const uint32_t errors = h.read(CQ_REG_ERR_STATUS);
+    if (!(errors & CQ_ERR_BACKPRESSURE))
+      h.fail(what + ": BACKPRESSURE clear after TVALID met TREADY low in the first cycle after reset");
+    if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_ALL)) h.fail("ERR_STATUS write met PSLVERR");
+    h.note(what + ": no beat taken in reset, first beat after reset in cycle " +
+           std::to_string(first_cycles[next.round]));
+  }
+
+  h.on_packet_start = nullptr;
+  h.on_levels = nullptr;
+  send_segment(h, noise, round, 20);
+  finish(h, 200000);
+}
+
+// APB transfers with their setup cycle at a given offset from the first
+// reset cycle, in resets of one and three cycles. pready must stay low in
+// every reset cycle, and every transfer must act in the first cycle after
+// reset and complete in the second. Writes and reads of ACT_ROUND alternate,
+// so a write that acted only before reset and a read that sampled the
+// register before reset both show.
+void reset_apb_held(Harness& h, const std::vector<int>& offsets, uint64_t noise_seed) {
+  power_up(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, noise_seed);
+  noise.set_rates(0.01, 0.01);
+  noise.set_junk(true);
+
+  ResetWindow reset;
+  uint64_t access_from = 0;
+  bool was_access = false;
+  h.on_levels = [&](const Harness::PortLevels& levels) {
+    if (levels.apb_access && !was_access) access_from = levels.cycle;
+    was_access = levels.apb_access;
+    if (levels.reset && levels.pready) h.fail("pready high in " + reset.where(levels.cycle));
+  };
+
+  uint32_t round = 200;
+  send_segment(h, noise, round, 15);
+
+  int index = 0;
+  for (int cycles : {1, 3}) {
+    for (int offset : offsets) {
+      if (offset >= cycles) continue;
+      const bool write = index % 2 == 0;
+      const uint32_t before = 0x1000u + static_cast<uint32_t>(index);
+      const uint32_t value = 0xA5000000u + static_cast<uint32_t>(index);
+      index++;
+
+      send_rounds(h, noise, round, 6);
+      if (h.write(CQ_REG_ACT_ROUND, before)) h.fail("ACT_ROUND write met PSLVERR");
+      const uint64_t first = h.cycle() + 200;
+      const int64_t setup = static_cast<int64_t>(first) + offset;
+      auto transfer = write ? h.queue_write(CQ_REG_ACT_ROUND, value, 0xF, static_cast<uint64_t>(setup))
+                            : h.queue_read(CQ_REG_ACT_ROUND, static_cast<uint64_t>(setup));
+      const std::string what = std::string(write ? "write" : "read") + " with setup " + std::to_string(offset) +
+                               " cycles from the first of " + std::to_string(cycles) + " reset cycles";
+      h.note(what + ", setup in cycle " + std::to_string(setup) + ", reset from cycle " + std::to_string(first));
+      reset_at(h, reset, first, cycles);
+
+      noise.new_patch();
+      h.set_next_slot(reset.first_after());
+      send_segment(h, noise, round, 12);
+      h.wait_transfer(transfer);
+      if (static_cast<int64_t>(access_from) != setup + 1)
+        h.fail(what + ": first access cycle " + std::to_string(access_from) + ", planned " +
+               std::to_string(setup + 1) + ", case not reached");
+      if (transfer->cycle != reset.first_after() + APB_WAIT_STATES)
+        h.fail(what + ": completed in cycle " + std::to_string(transfer->cycle) + ", expected " +
+               std::to_string(reset.first_after() + APB_WAIT_STATES) + ", the second cycle after reset");
+      if (transfer->pslverr) h.fail(what + ": PSLVERR");
+
+      // ACT_ROUND is 0 after reset, and the held write acts after it
+      if (write) {
+        const uint32_t seen = h.read(CQ_REG_ACT_ROUND);
+        if (seen != value) h.fail(what + ": ACT_ROUND reads " + std::to_string(seen) + " after the transfer");
+      } else if (transfer->rdata != 0) {
+        h.fail(what + ": returned " + std::to_string(transfer->rdata) + ", the value before reset");
+      }
+      h.note(what + ": completed in cycle " + std::to_string(transfer->cycle) + ", the second cycle after reset");
+    }
+  }
+
+  h.on_levels = nullptr;
+  send_segment(h, noise, round, 20);
+  finish(h, 200000);
+}
+
+// Setup one cycle before reset up to the last reset cycle
+void reset_apb_held_d5(Harness& h) { reset_apb_held(h, {-1, 0, 1, 2}, 39); }
+
+// Setup two cycles before reset, so the transfer acts before reset and its
+// second access cycle is the first reset cycle
+void reset_apb_cut_d5(Harness& h) { reset_apb_held(h, {-2}, 42); }
+
+// Resets while a record is half sent. The sink either holds TREADY low with
+// the next beat waiting, or keeps TREADY high through reset, so a beat shown
+// in reset would be taken. m_axis_tvalid must be low in every reset cycle.
+// The record cut off never completes, the counters and the backlog read
+// zero from the first cycle after reset, and the first record after reset
+// is that of the first round sent after it.
+void reset_record_held_d5(Harness& h) {
+  power_up(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 40);
+  noise.set_rates(0.01, 0.01);
+  noise.set_junk(true);
+
+  ResetWindow reset;
+  bool waiting = false;
+  h.on_levels = [&](const Harness::PortLevels& levels) {
+    waiting = levels.out_valid && !levels.out_ready;
+    if (levels.reset && levels.out_valid) h.fail("m_axis_tvalid high in " + reset.where(levels.cycle));
+    if (levels.cycle == reset.first_after() && levels.out_valid)
+      h.fail("m_axis_tvalid high in the first cycle after reset");
+  };
+
+  bool after_reset = false;
+  uint32_t first_after_reset = 0;
+  const auto forward = h.sink.on_record;
+  h.sink.on_record = [&](const SinkRecord& record) {
+    if (after_reset) {
+      first_after_reset = static_cast<uint32_t>(record.beats[0] & CQ_RECORD_ROUND_MASK);
+      after_reset = false;
+    }
+    forward(record);
+  };
+
+  uint32_t round = 300;
+  send_segment(h, noise, round, 20);
+
+  const struct {
+    bool ready_in_reset;
+    int cycles;
+  } cases[4] = {{false, 1}, {true, 1}, {false, 3}, {true, 2}};
+  for (const auto& entry : cases) {
+    send_rounds(h, noise, round, 14);
+    h.run_until([&h] { return h.source.queued() < 4; }, 5000, "rounds before the reset");
+
+    // the first beat of a record taken, then the reset point
+    h.run_until([&h] { return h.sink.receiving(); }, 20000, "record half sent");
+    if (!entry.ready_in_reset) {
+      h.sink.set_hold(true);
+      h.run_until([&waiting] { return waiting; }, 200, "record beat waiting for TREADY");
+    }
+    const uint64_t records = h.records_seen();
+    h.sink.set_ready_in_reset(entry.ready_in_reset);
+
+    // the first read sets up in the last reset cycle and acts in the first after
+    const uint64_t first_after = h.cycle() + static_cast<uint64_t>(entry.cycles);
+    auto sent = h.queue_read(CQ_REG_CNT_RECORDS, first_after - 1);
+    auto backlog = h.queue_read(CQ_REG_BACKLOG, first_after);
+    auto latency = h.queue_read(CQ_REG_WORST_LATENCY, first_after);
+    reset_at(h, reset, h.cycle(), entry.cycles);
+
+    const std::string what = std::string(entry.ready_in_reset ? "TREADY high" : "beat waiting") + " into " +
+                             std::to_string(entry.cycles) + " reset cycles";
+    noise.new_patch();
+    const uint32_t first_round = round;
+    Packet next = noisy_packet(h, noise, round++, false);
+    next.not_before = first_after;
+    h.send(next);
+    h.set_next_slot(first_after + 96);
+    send_segment(h, noise, round, 12);
+
+    while (h.in_reset()) h.step();
+    h.sink.set_hold(false);
+    h.sink.set_ready_in_reset(false);
+    after_reset = true;
+    h.wait_transfer(latency);
+    if (h.records_seen() != records) h.fail(what + ": a record completed in reset");
+    if (sent->cycle != first_after + APB_WAIT_STATES)
+      h.fail(what + ": CNT_RECORDS read completed in cycle " + std::to_string(sent->cycle) + ", expected " +
+             std::to_string(first_after + APB_WAIT_STATES));
+    if (sent->rdata != 0 || backlog->rdata != 0 || latency->rdata != 0)
+      h.fail(what + ": CNT_RECORDS " + std::to_string(sent->rdata) + ", BACKLOG " + std::to_string(backlog->rdata) +
+             ", WORST_LATENCY " + std::to_string(latency->rdata) + " after reset, expected zero");
+    h.run_until([&after_reset] { return !after_reset; }, 20000, "first record after reset");
+    if (first_after_reset != first_round)
+      h.fail(what + ": first record after reset is of round " + std::to_string(first_after_reset) + ", expected " +
+             std::to_string(first_round));
+    h.note(what + ": record cut off, first record after reset of round " + std::to_string(first_round));
+  }
+
+  h.on_levels = nullptr;
+  h.sink.on_record = forward;
   send_segment(h, noise, round, 20);
   finish(h, 200000);
 }
@@ -1745,6 +2034,142 @@ void status_timing_d5(Harness& h) {
   }
 }
 
+// A window whose last round is dropped inside a longer run of dropped rounds.
+// TREADY is held while rounds come back to back until the pool is full, and
+// a paced tail of rounds is then dropped as one run. The records are let out
+// up to the first record of a window whose last round lies in the middle of
+// the tail, and TREADY is held again, so that this record waits long enough
+// to set WORST_LATENCY. The three status registers are read every 256 cycles
+// and four cycles after that record. The test fails unless the expected worst
+// latency comes from that record and the records show the last round of its
+// window and both its neighbours dropped.
+void worst_latency_drop_run_d5(Harness& h) {
+  power_up(h);
+  allow_drops(h);
+  h.check_syndrome = false;
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+  Noise noise(h.patch, 41);
+  noise.set_rates(0.005, 0.005);
+  noise.set_junk(true);
+  const int filling = 140;
+  const int tail = 30;
+  const uint64_t second_hold = 8000;
+
+  std::vector<cqm::Model::Window> windows;
+  const auto formed = h.model.on_window;
+  h.model.on_window = [&windows, formed](const cqm::Model::Window& window) {
+    formed(window);
+    windows.push_back(window);
+  };
+
+  std::set<uint32_t> holes;
+  const auto forward = h.sink.on_record;
+  h.sink.on_record = [&](const SinkRecord& record) {
+    const uint8_t status = static_cast<uint8_t>((record.beats[0] & CQ_RECORD_STATUS_MASK) >> CQ_RECORD_STATUS_SHIFT);
+    if (status & CQ_STATUS_HOLE) holes.insert(static_cast<uint32_t>(record.beats[0] & CQ_RECORD_ROUND_MASK));
+    forward(record);
+  };
+
+  // Periodic reads, TREADY held once a given number of records is out, and
+  // the reads that first see the record watched for
+  const uint32_t status_registers[3] = {CQ_REG_BACKLOG, CQ_REG_WORST_BACKLOG, CQ_REG_WORST_LATENCY};
+  uint64_t phase = 0;
+  uint64_t hold_at = UINT64_MAX;
+  uint64_t watched = UINT64_MAX;
+  std::function<void()> on_watched;
+  h.on_cycle = [&] {
+    phase++;
+    if (h.records_seen() >= hold_at) h.sink.set_hold(true);
+    if (h.records_seen() > watched) {
+      watched = UINT64_MAX;
+      on_watched();
+    }
+    if (phase % 256 == 0 && h.apb.idle())
+      for (uint32_t addr : status_registers) h.queue_read(addr);
+  };
+
+  uint32_t round = 500;
+  send_segment(h, noise, round, 24);
+  h.run_until([&h] { return h.source.idle() && h.scoreboard.drained() && !h.sink.receiving(); }, 40000,
+              "records of the first rounds");
+
+  // pool filled with the output held, then the tail dropped
+  h.sink.set_hold(true);
+  h.pacing.back_to_back = true;
+  send_rounds(h, noise, round, filling);
+  h.run_until([&h] { return h.source.idle(); }, 40000, "rounds filling the pool");
+  h.pacing.back_to_back = false;
+  h.set_next_slot(h.cycle());
+  const uint32_t tail_first = round;
+  send_rounds(h, noise, round, tail);
+  h.run_until([&h] { return h.source.idle(); }, 40000, "tail of dropped rounds");
+
+  // window whose last round is nearest the middle of the tail
+  const uint32_t middle = tail_first + static_cast<uint32_t>(tail / 2);
+  const cqm::Model::Window* chosen = nullptr;
+  for (const cqm::Model::Window& window : windows) {
+    if (window.closure || window.last_round < tail_first + 3 || window.last_round + 3 >= round) continue;
+    if (!chosen || (window.last_round > middle ? window.last_round - middle : middle - window.last_round) <
+                       (chosen->last_round > middle ? chosen->last_round - middle : middle - chosen->last_round))
+      chosen = &window;
+  }
+  if (!chosen) h.fail("no window ends inside the tail of rounds " + std::to_string(tail_first) + " to " +
+                      std::to_string(round - 1) + ", case not reached");
+  const cqm::Model::Window target = *chosen;
+  h.note("window of rounds " + std::to_string(target.first_round) + " to " + std::to_string(target.last_round) +
+         ", last round inside the tail of rounds " + std::to_string(tail_first) + " to " + std::to_string(round - 1));
+
+  // records out up to the first one of that window, then held again
+  hold_at = target.first_index;
+  h.sink.set_hold(false);
+  h.run_until([&] { return h.records_seen() == target.first_index && !h.sink.receiving(); }, 100000,
+              "records before the window");
+  h.wait(second_hold);
+
+  // the first record of the window, and the reads that first see it
+  bool reached = false;
+  uint64_t sent = 0;
+  uint64_t expected = 0;
+  uint32_t worst_round = 0;
+  uint32_t worst_last = 0;
+  std::shared_ptr<ApbTransfer> latency_read;
+  on_watched = [&] {
+    sent = h.cycle() - 1;
+    expected = h.status.worst_latency();
+    worst_round = h.status.worst_round();
+    worst_last = h.status.worst_last_round();
+    latency_read = h.queue_read(CQ_REG_WORST_LATENCY, sent + STATUS_DELAY - 1);
+    h.queue_read(CQ_REG_WORST_BACKLOG);
+    h.queue_read(CQ_REG_BACKLOG);
+    reached = worst_round == target.first_round && worst_last == target.last_round;
+  };
+  watched = target.first_index;
+  hold_at = UINT64_MAX;
+  h.sink.set_hold(false);
+  h.run_until([&] { return latency_read && latency_read->done; }, 100000, "read of WORST_LATENCY");
+  h.on_cycle = nullptr;
+  h.note("record of round " + std::to_string(target.first_round) + " sent in cycle " + std::to_string(sent) +
+         ", worst latency " + std::to_string(expected) + " cycles from record " + std::to_string(worst_round) +
+         " and last round " + std::to_string(worst_last) + ", WORST_LATENCY read " +
+         std::to_string(latency_read->rdata) + " acting in cycle " + std::to_string(latency_read->cycle - 1));
+
+  // a closing segment, so the rounds after the tail get their windows
+  h.set_next_slot(h.cycle());
+  send_segment(h, noise, round, 12);
+  finish(h, 200000);
+  h.model.on_window = formed;
+  h.sink.on_record = forward;
+
+  const uint32_t last = target.last_round;
+  const bool inside = holes.count(last - 1) && holes.count(last) && holes.count(last + 1);
+  h.note("records with HOLE " + std::to_string(holes.size()) + ", rounds " + std::to_string(last - 1) + " to " +
+         std::to_string(last + 1) + (inside ? " all dropped" : " not all dropped"));
+  if (!reached) h.fail("the worst latency was not set by the record of round " + std::to_string(target.first_round) +
+                       ", case not reached");
+  if (!inside) h.fail("round " + std::to_string(last) + " is not inside a run of dropped rounds, case not reached");
+}
+
 // -----------------------------------------------------------------------------
 // Random start state
 // -----------------------------------------------------------------------------
@@ -1837,6 +2262,11 @@ const std::vector<TestCase>& test_list() {
       {"gate_d3",                  5,  130, 400000,  gate_d3},
       {"status_timing_d5",         5,  132, 900000,  status_timing_d5},
       {"random_start_d17",         17, 130, RANDOM_START_LIMIT, random_start_d17},
+      {"reset_source_held_d5",     5,  133, 300000,  reset_source_held_d5},
+      {"reset_apb_held_d5",        5,  134, 300000,  reset_apb_held_d5},
+      {"reset_apb_cut_d5",         5,  137, 300000,  reset_apb_cut_d5},
+      {"reset_record_held_d5",     5,  135, 300000,  reset_record_held_d5},
+      {"worst_latency_drop_run_d5", 5, 136, 400000,  worst_latency_drop_run_d5},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
