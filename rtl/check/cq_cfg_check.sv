@@ -56,8 +56,10 @@ module cq_cfg_check
   assert property (pready |-> psel && penable)
   else $error("pready outside an access phase");
 
+  // A reset in the second access cycle cuts the transfer, which acts again
+  // after reset
   ready_after_one_wait :
-  assert property (disable iff (1'b0) rst_n && psel && penable && !pready |=> pready)
+  assert property (disable iff (1'b0) rst_n && psel && penable && !pready |=> pready || !rst_n)
   else $error("access phase without pready in its second cycle");
 
   ready_one_cycle :

@@ -261,8 +261,9 @@ module cq_ingress_check
   assert property (desc_valid && head_piece |-> desc.hole && desc.flags == (STATUS_W'(1) << STATUS_HOLE))
   else $error("piece with flags or events at the queue head");
 
+  // A piece at the head is offered while no whole run is left
   no_pop_when_empty :
-  assert property (desc_valid |-> occupancy != '0)
+  assert property (desc_valid |-> words != '0)
   else $error("descriptor offered from an empty queue");
 
   read_needs_entry :
