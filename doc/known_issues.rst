@@ -26,13 +26,9 @@ The issues are summarized in the table below.
      - Issue
      - Kind
      - Effect on records
-   * - 1
-     - Commit latency of 602 cycles against 600
-     - missed target
-     - late records
    * - 2
      - Stall bound missed with random weight classes in epochs of
-       d = 13, 15 and 17 of ``reconfig_d17`` (``make reconfig``,
+       d = 13 and 15 of ``reconfig_d17`` (``make reconfig``,
        ``MAX_DISTANCE`` 17)
      - missed target
      - late records
@@ -50,12 +46,13 @@ The issues are summarized in the table below.
      - proof incomplete
      - possible hang
    * - 7
-     - ``cq_grow`` and ``cq_uf`` not laid out
+     - ``cq_grow`` and ``cq_uf`` not laid out, ``cq_ingress`` with
+       negative slack
      - sign-off missed
      - none
    * - 8
-     - A slang fault in the typing of selects, guarded only by
-       ``make gate``
+     - A slang fault in the typing of selects, guarded by a check of
+       ``make lint`` and by ``make gate``
      - tool fault
      - wrong corrections on the netlist if the construct returns
    * - 10
@@ -99,67 +96,38 @@ The issues are summarized in the table below.
      - Fusion events followed by count only
      - checker strength
      - none
-   * - 22
-     - Worst latency of a window ending in a dropped run
-     - register value
-     - none
    * - 24
      - Walker offer of the root table checked in simulation only
      - proof incomplete
      - possible hang
-   * - 25
-     - Stream and APB ports in the first cycle of reset
-     - departure from the requirements
-     - none beyond the cut that reset makes
    * - 29
      - RAM wrapper lines outside the mutant table
      - verification scope
      - none
-
-1 Commit latency
-----------------
-
-The commit latency at d = 17 and 0.1 % is 602 cycles at the 99.9th
-percentile against 600 (``make latency``, 10,196 windows, mean 398.9,
-worst 702), measured on the revision before the pipelined walker
-assignment of the root table, which changes which walker serves a side but
-not the cycles in which sides are given. The 99.9th percentiles of the
-parts are 29 cycles until dispatch, 283 of growth, 214 of peeling and 181
-of record output after the last peel, and the medians 21, 118, 120 and
-136. The target is missed by 2 cycles, after two changes to the engine
-schedule.
-
-Commit layers are released while peeling runs. By the per-layer release
-rows of ``make profile`` at 0.1 %, layer 0 is final 36 cycles after the
-peel starts on average and layer 16 after 94, faster than the 10 cycles a
-record takes to leave. The records of a window take 169 cycles from the
-first beat to the last, and the tail of the latency comes from the output
-waiting on a tree that is still being peeled. In the slowest 1 % of decodes
-a tree holds the count for 126 cycles, 37 of them as the only tree in
-flight. Skipping the layers that no cluster reaches and serving trees in
-release order (Design Review, row 52) was built and measured apart from
-this design and gave 672 cycles against 670 over the same 1,596 windows,
-because a lone low tree holds every later layer, so it was not taken in.
-The target needs the last tree to end sooner, or growth to end sooner,
-since a record can leave only after growth ends.
+   * - 30
+     - Three files below 90 % coverage, macro branch of the RAM wrappers
+       not counted
+     - verification scope
+     - none
 
 2 Decodes with random weight classes
 ------------------------------------
 
 Decodes with random weight classes are slow. A class-3 edge needs eight
 half-steps, and at d = 17 the mean decode of a w = 17 window with random
-classes is 1,495.1 cycles against 1,632 (``make sustain``, d = 17 only),
-which leaves 8.4 % of room, while the longest decode of the sample takes
-2,348 cycles. Such a configuration keeps up on average only, and the mean
-stays above 80 % of the window (1,305.6 cycles).
+classes is 1,412.9 cycles against 1,632 (``make sustain``, d = 17 only),
+which leaves 13.4 % of room, while the longest decode of the sample takes
+2,179 cycles. Such a configuration keeps up on average only, and the mean
+stays above the design aim of 80 % of the window (1,305.6 cycles).
 
 The output stall bound can then be missed. ``stall_smallest_window_d17``
-of ``make test`` passes, with the worst record at 2,900 cycles against
-3,264. ``reconfig_d17`` of ``make reconfig`` has 23 of 3,795 records over
-the bound, in epochs of d = 13, 15 and 17 with windows of the distance (2,
-18 and 3 records), worst 3,521 cycles against 2,880, so ``make reconfig``
-fails. Nothing is lost, duplicated or misordered, and ``window_sweep_d5``
-and ``reconfig_d5`` pass. The misses of this run were not traced. The one
+of ``make test`` passes, with the worst record at 2,554 cycles against
+3,264. ``reconfig_d17`` of ``make reconfig`` has 20 of 3,795 records over
+the bound, in epochs of d = 13 and 15 with windows of the distance (2 and
+18 records), worst 3,381 cycles against 2,880, so ``make reconfig`` fails.
+The root hints brought this down from 23 records and 3,521 cycles. Nothing
+is lost, duplicated or misordered, and ``window_sweep_d5`` and
+``reconfig_d5`` pass. The misses of this run were not traced. The one
 miss that was traced, in an earlier sequence of activations, was the
 closure of a d = 3 epoch, held 139 cycles over its bound of 576 cycles. It
 became decodable while the final-readout window of the d = 15 epoch before
@@ -257,11 +225,18 @@ least room of all tasks on a slow or busy machine.
 7 Layout of cq_grow and cq_uf
 -----------------------------
 
-Layout passes for ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
-``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` of the reduced
-build (``make pnr UNIT=<name>``). ``cq_grow`` and ``cq_uf``, each about
-167,000 cells at ``MAX_DISTANCE`` 5, are not laid out, so ``make pnr``
-fails. Each had two runs, and neither layout reached the final report.
+Layout passes for ``cq_status``, ``cq_window``, ``cq_graph``, ``cq_frame``
+and ``cq_peel`` of the reduced build on an earlier revision, and for
+``cq_egress`` and ``cq_cfg`` on this one, with the ports gated by
+``rst_n`` (``make pnr UNIT=<name>``). ``cq_ingress``, which also gained the
+run pieces of the descriptor queue, now ends with -0.131 ns of setup slack
+at the slow corner and -0.148 and -0.101 ns of hold slack at the slow and
+fast corners, with no router violation (10,714 cells, 35 minutes on two
+threads). It skips the timing repair of global routing, as described
+below. That layout had one run on this revision. ``cq_grow`` and
+``cq_uf``, each about 167,000 cells at ``MAX_DISTANCE`` 5, are not laid
+out, so ``make pnr`` fails. Each had two runs on an earlier revision, and
+neither layout reached the final report.
 
 The best figures are those of the second runs, on a 30 % core at a
 placement density of 0.40 with 15 % of each routing layer kept free in
@@ -469,27 +444,6 @@ events only by a count of the events in flight. They check that events of
 one pass only are in flight and that every union and boundary request
 carries that pass, not the pass of each event on its own.
 
-22 Worst latency of a window ending in a dropped run
-----------------------------------------------------
-
-The harness measures the backlog and the commit latency from its own
-transfers and compares ``BACKLOG``, ``WORST_BACKLOG`` and
-``WORST_LATENCY`` exactly at every read, by the definition of Interface
-Specification section 6.4. ``WORST_LATENCY`` is low when the last round of
-a window is dropped inside a longer run of dropped rounds. A run shares
-one descriptor, which keeps the acceptance time of its newest round only,
-so such a window counts from a later round (architecture section 10).
-``backpressure_pool_d5`` read 9,655 cycles where 9,919 were expected
-(round 481, dropped, the last round of window 472 to 481) until the walker
-offer of the root table was kept in registers. On this revision its
-windows fall differently and the test passes, so it left
-``dv/tests/known_failures.txt``, but no test now reaches the case and the
-deviation stays in the design. An exact stamp needs one stamp
-per window that ends inside a queued run. Ending a run at each window top
-would spend a descriptor per window of drops and assert backpressure on the
-input during a long output stall, so the fix is a descriptor queue that
-keeps the split runs in extra words of its RAM, which was not built.
-
 24 Walker offer checked in simulation only
 ------------------------------------------
 
@@ -505,26 +459,6 @@ bounded proofs of the whole unit (issue 5) include the offer registers from
 reset. A lost walker would leave the pool one walker short until reset, and
 a double start would be caught by the assertions in simulation only.
 
-25 Stream and APB Ports in the First Cycle of Reset
----------------------------------------------------
-
-``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are driven from flops
-with a synchronous reset (interface section 9). In the first cycle with
-``rst_n`` low they still show the state from before reset, so a beat or an
-APB access can complete at the clock edge at which the block enters reset.
-The requirements ask that no port accepts a transfer while the logic
-behind it is in reset, and an AXI4-Stream master must drive TVALID low
-during reset. Such a beat belongs to a packet or record that the same
-reset cuts off, so no record is wrong, but the upstream sees the beat as
-taken. Gating the three ports with ``rst_n`` would put a path without a
-register from an input to an output, which ``make sta`` rejects, so it
-needs a timing exception with its reason and a new run of every layout of
-``cq_ingress``, ``cq_egress`` and ``cq_cfg``. It was not built. The
-testbench source, an AXI4-Stream master on the same reset, drives TVALID
-low in reset, so no test offers a beat in the first cycle of reset, and the
-sink drops a record beat taken in that cycle with the record that reset
-cuts off.
-
 29 RAM Wrapper Lines outside the Mutant Table
 ---------------------------------------------
 
@@ -535,3 +469,16 @@ macro-row reads have no row. Their callers in ``cq_grow_queue``,
 pool, and m114 and m115 were drawn there. The benches of the mutant runs
 use the behavioural branch of the wrapper, so a row on the macro branch
 would need the RAM wrapper tests of ``dv/unit/common`` as its bench.
+
+30 Coverage by File
+-------------------
+
+``make coverage`` counts every file of the shipped file lists and meets 90
+% in total (96.0 % of lines and 97.5 % of branches), but three files stay
+below 90 % on their own: ``cq_ingress_events`` (39.3 % of lines, 64.2 % of
+branches, mostly the instance of the reduced build that no test fills),
+``cq_cfg_bank`` (82.1 % of lines) and ``cq_peel_tree`` (85.0 % of
+branches). The report prints them and does not fail on them. The d17
+macro build of the coverage run writes no point of ``rtl/common``, so the
+macro branch of the RAM wrappers is not counted. The likely cause, a scope
+pattern of ``dv/coverage`` that also matches that folder, was not checked.

@@ -14,21 +14,19 @@ target is listed there as well.
 1 Revisions
 -----------
 
-The figures are of release 1.0. Its RTL, model and testbench are those of
-revision c10188e, and the later revisions change documents, layout
-settings of ``cq_grow`` and ``cq_uf``, the netlist preparation of ``make
-gate`` and the exit status of ``make latency`` only. ``make latency``,
-``make throughput``, ``make reconfig``, ``make accuracy``, ``make profile``,
-``make sustain``, ``make sta FLOW_VARIANT=units`` and ``make gate`` were
-run on the release revision or on a revision with the same RTL and
-testbench, each once. The regression, coverage, mutant and proof figures
-come from one ``.ci/run`` of the release revision on eight cores with no
-other job, on a clean clone with an empty HOME. Earlier runs of a revision
-with the same RTL and testbench, one of them pinned to two cores while a
-layout ran on three other cores, gave the same results. ``make accuracy-long`` runs the model alone for
-several hours and was not repeated. Its figures were entered at revision
-64d151f, and the model has changed since in its window plan, its status
-registers and its self-tests. The layout rows name
+The figures of sections 2 and 4 are of this revision, which adds the root
+hints, the reset gates of the ports, the split of dropped runs at window
+tops, the macro-row reads and the new ``SUSTAIN_WINDOW_MIN`` to release
+1.0. ``make latency``, ``make profile``, ``make sustain`` and ``make sta
+FLOW_VARIANT=units`` ran once on the RTL before the change of
+``SUSTAIN_WINDOW_MIN``, which touches only the validation of a bank at
+d = 11, and ``make throughput``, ``make reconfig`` and ``make accuracy``
+ran once on the RTL with it. Later commits change checkers, tests and
+documents only. Figures that were not measured again, such as those of
+``make gate``, name the release they are of. ``make accuracy-long`` runs
+the model alone for several hours and was not repeated. Its figures were
+entered at revision 64d151f, and the model has changed since in its
+window plan, its status registers and its self-tests. The layout rows name
 the revision they were measured on.
 
 2 Requirement Targets
@@ -47,15 +45,15 @@ reconfiguration targets are listed below.
      - Make target
    * - Throughput at d = 17, 0.3 %, 20,000 rounds
      - no overrun
-     - 0 rounds dropped, 20,000 records bit-exact, largest backlog 42
+     - 0 rounds dropped, 20,000 records bit-exact, largest backlog 41
        rounds
      - ``make throughput``
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile
      - 600 cycles
-     - 602 cycles over 10,196 windows (mean 398.9, max 702). Median and
+     - 587 cycles over 10,196 windows (mean 398.7, max 687). Median and
        99.9th percentile of the parts: until dispatch 21 and 29, growth
-       118 and 283, peeling 120 and 214, record output after the last
-       peel 136 and 181 (known issue 1)
+       118 and 269, peeling 120 and 214, record output after the last
+       peel 136 and 181
      - ``make latency``
    * - Logical failure rate per round at 0.3 %, reference model
      - falls from d = 5 to 9 to 13
@@ -79,8 +77,8 @@ reconfiguration targets are listed below.
      - ``reconfig_d5`` of ``make reconfig``
    * - 200 random reconfigurations at ``MAX_DISTANCE`` 17, every odd d
      - the same
-     - none lost in 3,795 records, every reason code drawn, 23 records
-       over the stall bound (known issue 2), worst 3,521 cycles against
+     - none lost in 3,795 records, every reason code drawn, 20 records
+       over the stall bound (known issue 2), worst 3,381 cycles against
        2,880, so ``make reconfig`` fails
      - ``reconfig_d17`` of ``make reconfig``
 
@@ -231,9 +229,9 @@ are listed below.
      - ``make test`` (``dv/unit/engine``)
    * - Same with random weight classes, w = d
      - within ``96*d`` cycles on average
-     - mean and longest decode: d = 9: 339.9 and 825 over 200 windows,
-       d = 11: 452.4 and 880 over 100, d = 13: 715.3 and 1,444 over 100,
-       d = 15: 937.9 and 1,703 over 50, d = 17: 1,495.1 and 2,348 over 50
+     - mean and longest decode: d = 9: 330.7 and 794 over 200 windows,
+       d = 11: 437.3 and 827 over 100, d = 13: 685.3 and 1,314 over 100,
+       d = 15: 900.9 and 1,660 over 50, d = 17: 1,412.9 and 2,179 over 50
        against 1,632. Every distance in interface section 5.6
      - ``make sustain``
    * - Growth profile at d = 17, w = 17
@@ -243,10 +241,12 @@ are listed below.
    * - Root table requests per cycle, four lanes and peel offering in
        every cycle
      - 4
-     - whole decodes d = 3: 0.42, d = 5: 0.99, d = 17: 1.23. In the phases
-       of growth at d = 17: finds 1.81, finds with peel 2.03, unions 0.94,
-       defects 0.99 (known issue 4), measured when the walker pool was
-       built, before the pass tags
+     - hinted growth finds on a forest of random clusters at d = 17, 15 %
+       of the hints stale: 2.73 finds per cycle (``uf_hint_rate_d17``,
+       known issue 4), 2.44 with half of the hints stale, 1.96 beside
+       peel finds, 1.61 with unions and boundary requests mixed in.
+       Without hints, on the revision that built the walker pool: finds
+       1.81, unions 0.94, defects 0.99
      - ``make test`` (``dv/unit/uf``)
    * - Support-table edge updates in the engine tests
      - none (the four lanes can send 4 per cycle)
@@ -282,13 +282,13 @@ of the later passes. There is no drain state.
      - 0.3 %
      - 0.3 %, random classes
    * - decode cycles, mean
-     - 203.0
-     - 503.2
-     - 1,480.0
+     - 202.5
+     - 501.8
+     - 1,402.9
    * - decode cycles, 99.9th percentile
-     - 378
-     - 856
-     - 3,505
+     - 375
+     - 835
+     - 3,190
    * - growth steps ``G``, mean
      - 1.7
      - 2.0
@@ -307,16 +307,20 @@ of the later passes. There is no drain state.
      - 46.9
    * - pass, popping, cycles
      - 10.2
-     - 67.3
-     - 713.0
+     - 66.5
+     - 648.2
    * - pass, after the last pop, cycles
-     - 7.1
-     - 12.3
-     - 68.1
+     - 7.0
+     - 12.2
+     - 62.5
    * - fence state, cycles
      - 22.0
-     - 30.7
-     - 166.6
+     - 30.6
+     - 154.4
+   * - cycles in which a lane waits on the root table
+     - 25.1
+     - 86.9
+     - 734.3
    * - commit layers already final when the last tree ends
      - 11.8 of 17
      - 14.3 of 17
@@ -340,9 +344,9 @@ unit.
    * - Worst setup slack at 96 MHz before placement, slow and fast
        corners
      - positive, 20 % slack on SRAM paths, 1.0 ns on other paths
-     - Full size: 2.354 ns and 5.233 ns, no failing endpoint, no endpoint
+     - Full size: 2.208 ns and 4.112 ns, no failing endpoint, no endpoint
        below 1.0 ns outside SRAM paths, SRAM paths 2.790 ns from a macro
-       and 9.093 ns to one. The worst path runs in ``cq_uf`` from the
+       and 9.188 ns to one, with no cell in front of a macro pin. The worst path runs in ``cq_uf`` from the
        commit stage into the found register of a side, with 41 cells of
        logic. ``MAX_DISTANCE`` 5, on the revision with the round table in
        a RAM: 2.25 ns and 5.18 ns, no endpoint below 1.0 ns outside SRAM
@@ -356,15 +360,15 @@ unit.
      - ``make sta``
    * - Size at full size
      - none
-     - 1,713,448 cells as synthesized, 1,068,188 without synthesis
-       buffers, 121,776 registers, 267 SRAM macros, 57.08 mm2 as
-       synthesized, of which 37.39 mm2 macros, and 16.44 mm2 of standard
-       cells after fanout buffering. Synthesis 47 min 28 s in Yosys,
-       timing about 26 minutes. One root table with the walker pool alone,
-       on the revision of the select trees of ``cq_uf_schedule`` and
-       before the pass tags: 175,041 generic cells and 14,725 flops (known
-       issue 4). ``syn/README.rst`` section 3.1 gives each unit
-     - ``make sta FLOW_VARIANT=units``, ``make unit-size TOP=cq_uf``
+     - 1,767,598 cells as synthesized, 1,097,931 without synthesis
+       buffers, 17.04 mm2 of standard cells after fanout buffering and
+       40.15 mm2 of SRAM macros, 68 minutes for synthesis and timing on two
+       cores. One root table with the walker pool alone: 226,058 generic
+       cells and 18,201 flops (known issue 4). One growth unit: 67,917
+       generic cells and 23,127 flops. ``syn/README.rst`` section 3.1
+       gives each unit of the release
+     - ``make sta FLOW_VARIANT=units``, ``make unit-size TOP=cq_uf``,
+       ``make unit-size TOP=cq_grow``
 
 6 Layout and Gate Level
 -----------------------
@@ -383,17 +387,19 @@ below.
    * - Layout at 96 MHz, ``MAX_DISTANCE`` 5, unit by unit
      - every net routed, no router DRC violation, no negative setup or
        hold slack at the slow and fast corners
-     - ``cq_status``, ``cq_egress``, ``cq_cfg``, ``cq_window``,
-       ``cq_graph``, ``cq_frame``, ``cq_ingress`` and ``cq_peel`` pass:
-       WNS 1.058, 3.626, 1.540, 2.515, 2.464, 2.374, 0.471 and 1.685 ns
-       slow, 2.933, 3.945, 3.123, 3.517, 5.402, 3.418, 2.614 and 3.146 ns
-       fast, worst hold 0.193, 0.193, 0.198, 0.188, 0.189, 0.165, 0.056
-       and 0.172 ns, no DRC violation. ``cq_grow`` and ``cq_uf`` are not
-       laid out. In their second runs detailed routing of ``cq_grow``
-       ended with no violation but setup and hold failed after global
-       routing (-1.86 and -0.49 ns), and ``cq_uf`` left 80,005 violations
-       after two iterations (known issue 7). Revisions and run times are given in ``syn/README.rst`` sections
-       4.2 and 4.3
+     - On this revision ``cq_egress`` and ``cq_cfg`` pass (WNS 3.461 and
+       1.355 ns slow, 3.903 and 3.061 ns fast, worst hold 0.196 and 0.196
+       ns, no DRC violation), and ``cq_ingress`` fails with -0.131 ns of
+       setup slack slow and -0.148 and -0.101 ns of hold slack, no DRC
+       violation (known issue 7). On the release, ``cq_status``,
+       ``cq_window``, ``cq_graph``, ``cq_frame`` and ``cq_peel`` passed
+       (WNS 1.058, 2.515, 2.464, 2.374 and 1.685 ns slow, worst hold 0.193,
+       0.188, 0.189, 0.165 and 0.172 ns). ``cq_grow`` and ``cq_uf`` are not
+       laid out. In their second runs on the release detailed routing of
+       ``cq_grow`` ended with no violation but setup and hold failed after
+       global routing (-1.86 and -0.49 ns), and ``cq_uf`` left 80,005
+       violations after two iterations. Revisions and run times are given
+       in ``syn/README.rst`` sections 4.2 and 4.3
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
