@@ -812,3 +812,77 @@ faults below were shown with a case worked from the proposal's text.
      - assertions ``hinted_answer_member``, ``hint_in_tree_of_operand`` and
        ``tagged_find_answer`` of ``cq_uf_check``, tests ``uf_hint_passes``
        and ``uf_hint_after_link``
+
+9 Direct Read Review
+--------------------
+
+A second change of the root table find path was reviewed against the
+specification and the architecture before any RTL was written: 64
+request entries, and a first read of side a of every hinted lane request
+from one of four read slots in the cycle after acceptance, with no walker.
+The reviewer found the handling of commit writes during a slot read, the
+resumption of a stale hint at its parent, tie-breaking, the pass tags and
+the per-port response order sound. The change was not built, because its
+cost and the findings below outweigh its gain in the engine (finding 77),
+so known issue 4 stays open with the rate of the root hints.
+
+.. list-table:: Direct read findings
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 73
+     - The assignment cursor cannot pass a side whose slot read is in
+       flight, so four hinted finds followed by four unions delay three of
+       the unions by 3 cycles with free walkers idle.
+     - major
+     - Let the cursor pass such sides and offer a fallback ahead of the
+       window. Not built.
+     - not built
+   * - 74
+     - With the walker reads of the proposal itself, about a third of the
+       slot reads lose their bank, not a quarter, which brings the busy
+       walkers to the size at which a 12-walker pool already throttled.
+     - major
+     - Share one read among slots of the same vertex, measure a probe,
+       and start the pool at 16. Not built.
+     - not built
+   * - 75
+     - Slot priority by entry index rather than age lets an older request
+       lose its bank and hold the requests behind it.
+     - minor
+     - Rotate the priority by the oldest entry of the batch. Not built.
+     - not built
+   * - 76
+     - The bank grant did not place the scrubber, whose idle bank cycles
+       the slots would take.
+     - major
+     - Grant walkers, then slots, then the scrubber, and assert it. Not
+       built.
+     - not built
+   * - 77
+     - Growth lanes hold at most eight requests each, so the engine never
+       fills more than 32 entries, and the 64-entry table gains nothing in
+       the engine while it adds 76,000 to 210,000 cells across both graphs.
+     - major
+     - Grow the table only together with the lane rings, after a model of
+       direct reads at 32 entries. Not built.
+     - ``make profile`` (entries per cycle of growth)
+   * - 78
+     - The 64-entry build doubles the sides fed by the write slots, on the
+       worst path of the unit, and adds a select level on the assignment
+       path, none of it timed.
+     - major
+     - Time the 64-entry copy with ``make sta FLOW_VARIANT=units`` before
+       building the slots. Not run.
+     - not run
+   * - 79
+     - The proposed text gave 6 cycles for a hinted union, which answers
+       in 7, and left out the growth-find condition of the pass-tag stop.
+     - minor
+     - To be corrected with the change. Not built.
+     - not built
