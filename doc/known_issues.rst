@@ -233,7 +233,11 @@ run pieces of the descriptor queue, now ends with -0.131 ns of setup slack
 at the slow corner and -0.148 and -0.101 ns of hold slack at the slow and
 fast corners, with no router violation (10,714 cells, 35 minutes on two
 threads). It skips the timing repair of global routing, as described
-below. That layout had one run on this revision. ``cq_grow`` and
+below. A second run, with the port delays of the unit taken from a
+register of its own clock tree after clock tree synthesis (a flow setting
+that is not part of this revision), ended with -0.182 ns of setup slack and
+-0.096 and -0.103 ns of hold slack. The failing paths were not traced to
+the RTL. ``cq_grow`` and
 ``cq_uf``, each about 167,000 cells at ``MAX_DISTANCE`` 5, are not laid
 out, so ``make pnr`` fails. Each had two runs on an earlier revision, and
 neither layout reached the final report.
