@@ -1383,6 +1383,30 @@ std::vector<Request> binomial_unions(const std::vector<std::vector<Vertex>>& tre
   return unions;
 }
 
+// One binomial tree of 2^height random members of parity 0, with the member
+// that lies deepest after its build, in the image of the reference table
+struct DeepTree {
+  std::vector<Request> defects;
+  std::vector<Request> unions;
+  RootTable            image;
+  Vertex               deep;
+};
+
+DeepTree deep_tree(std::mt19937_64& rng, int height) {
+  std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
+  std::shuffle(live.begin(), live.end(), rng);
+  std::vector<Vertex> tree(live.begin(), live.begin() + (1 << height));
+  DeepTree result;
+  for (const Vertex& v : tree) result.defects.push_back(Request{UF_DEFECT, v, v, 0});
+  result.unions = binomial_unions({tree}, height);
+  for (const Request& req : result.defects) result.image.apply(req.op, req.a, req.b, 0);
+  for (const Request& req : result.unions) result.image.apply(req.op, req.a, req.b, 0);
+  result.deep = tree[0];
+  for (const Vertex& v : tree)
+    if (result.image.depth(v.addr) > result.image.depth(result.deep.addr)) result.deep = v;
+  return result;
+}
+
 struct Forest {
   std::vector<std::vector<Vertex>> trees;
   std::vector<Vertex>              members;
@@ -2038,19 +2062,11 @@ int main(int argc, char** argv) {
     std::vector<uint64_t> seen = {phases[2].latency, phases[3].latency};
 
     for (int links = 2; links <= 4 && alive; links++) {
-      std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
-      std::shuffle(live.begin(), live.end(), bench.rng);
-      std::vector<Vertex> tree(live.begin(), live.begin() + (1 << links));
-      std::vector<Request> defects;
-      for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0});
-      std::vector<Request> unions = binomial_unions({tree}, links);
-
-      RootTable scratch;
-      for (const Request& req : defects) scratch.apply(req.op, req.a, req.b, 0);
-      for (const Request& req : unions) scratch.apply(req.op, req.a, req.b, 0);
-      Vertex deep = tree[0];
-      for (const Vertex& v : tree)
-        if (scratch.depth(v.addr) > scratch.depth(deep.addr)) deep = v;
+      DeepTree built = deep_tree(bench.rng, links);
+      const std::vector<Request>& defects = built.defects;
+      const std::vector<Request>& unions = built.unions;
+      RootTable& scratch = built.image;
+      const Vertex deep = built.deep;
 
       std::vector<Bench::Rate> rates(4);
       Bench::Plan chain;
@@ -2745,19 +2761,11 @@ int main(int argc, char** argv) {
     bool exact = true;
     const int height = 4;
     for (int below = 0; below <= height && alive; below++) {
-      std::vector<Vertex> live = live_vertices(0, MAX_DISTANCE, 2 * MAX_DISTANCE);
-      std::shuffle(live.begin(), live.end(), bench.rng);
-      std::vector<Vertex> tree(live.begin(), live.begin() + (1 << height));
-      std::vector<Request> defects;
-      for (const Vertex& v : tree) defects.push_back(Request{UF_DEFECT, v, v, 0});
-      std::vector<Request> unions = binomial_unions({tree}, height);
-
-      RootTable scratch;
-      for (const Request& req : defects) scratch.apply(req.op, req.a, req.b, 0);
-      for (const Request& req : unions) scratch.apply(req.op, req.a, req.b, 0);
-      Vertex deep = tree[0];
-      for (const Vertex& v : tree)
-        if (scratch.depth(v.addr) > scratch.depth(deep.addr)) deep = v;
+      DeepTree built = deep_tree(bench.rng, height);
+      const std::vector<Request>& defects = built.defects;
+      const std::vector<Request>& unions = built.unions;
+      RootTable& scratch = built.image;
+      const Vertex deep = built.deep;
       std::vector<int> path = scratch.path(deep.addr, scratch.root_of(deep.addr));
 
       Request find{UF_FIND, deep, deep, 0};
