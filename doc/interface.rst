@@ -474,7 +474,7 @@ values below.
      - 5
      - 7
      - 9
-     - 10
+     - 11
      - 13
      - 15
      - 17
@@ -499,11 +499,9 @@ and 17, alternating the graphs. The first decode after reset is left out,
 because it waits for the support table sweep.
 
 The figures below are in cycles, for random weight classes, as measured by
-``make sustain`` on this revision. At ``d = 11`` the window 10 meets both
-limits (mean 422.5 against 480, longest 850 against 960), and the window 9
-does not (longest 877 against 864), so the table holds 10 there. No other
-window below ``d`` meets the limits. The table shows the window ``d - 1``
-for each distance.
+``make sustain``. A one-graph sample cannot bound the top level, which
+waits for both graphs, so no window below ``d`` is admitted. The table
+shows the window ``d - 1`` for each distance.
 
 .. list-table:: Decode cycles with random weight classes
    :header-rows: 1

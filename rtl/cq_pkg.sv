@@ -148,7 +148,7 @@ package cq_pkg;
     table_value[5]  = SUSTAIN_W'(5);
     table_value[7]  = SUSTAIN_W'(7);
     table_value[9]  = SUSTAIN_W'(9);
-    table_value[11] = SUSTAIN_W'(10);
+    table_value[11] = SUSTAIN_W'(11);
     table_value[13] = SUSTAIN_W'(13);
     table_value[15] = SUSTAIN_W'(15);
     table_value[17] = SUSTAIN_W'(17);

@@ -32,7 +32,7 @@ constexpr int ZFRAME  = 1;
 
 // Smallest window, by distance, that sustains one round per 96 cycles
 constexpr int SUSTAIN_WINDOW_MIN[LARGEST_DISTANCE + 1] = {
-    0, 0, 0, 3, 0, 5, 0, 7, 0, 9, 0, 10, 0, 13, 0, 15, 0, 17};
+    0, 0, 0, 3, 0, 5, 0, 7, 0, 9, 0, 11, 0, 13, 0, 15, 0, 17};
 
 // Rejection reason codes of ARM_STATUS
 constexpr int REJECT_NONE     = 0;

@@ -205,7 +205,7 @@ static inline uint32_t cq_sustain_window_min(uint32_t distance) {
     case 5:  return 5u;
     case 7:  return 7u;
     case 9:  return 9u;
-    case 11: return 10u;
+    case 11: return 11u;
     case 13: return 13u;
     case 15: return 15u;
     case 17: return 17u;
