@@ -677,8 +677,10 @@ The registers are listed below. Access types are RO (read only), RW, WO
      - RO
      - 0x00000200
      - [1:0] state (0 IDLE, 1 VALIDATING, 2 PENDING), [2] ``DISARM_HELD``,
-       [3] claim in progress, [7:4] last rejection reason, [8] active bank,
-       [9] bank 0 locked, [10] bank 1 locked
+       [3] claim in progress, from the cycle of the claiming first beat
+       through the cycle of an accepting last beat, and clear from the
+       cycle of a discarding last beat, [7:4] last rejection reason,
+       [8] active bank, [9] bank 0 locked, [10] bank 1 locked
    * - 0x014
      - ``EPOCH``
      - RO
@@ -742,7 +744,8 @@ The registers are listed below. Access types are RO (read only), RW, WO
      - active bank, layout below
 
 ``ARM_STATUS`` reads 0x00000200 after reset, because bank 0 is active and
-therefore locked. Counters wrap at ``2**32``. Backlog and commit latency are
+therefore locked. Counters wrap at ``2**32``. Bits that no field names, in
+a register or in the geometry word of a bank, read zero and ignore writes. Backlog and commit latency are
 defined in section 6.4.
 
 6.3 Bank layout
