@@ -277,8 +277,10 @@ window takes them. A round that is accepted while the pool is full is
 dropped. It still gets a slice and a record, with the hole flag and the
 OVERRUN error, but no events, and it leaves the reference unchanged. The
 next stored round therefore holds every syndrome change across the hole.
-Its record carries the span flag, unless the reference was cleared in
-between. Whether a round is dropped is decided when its first beat is taken,
+A stored round carries the span flag when the accepted round before it was
+dropped and was not a final-readout round, so a final-readout round
+followed by dropped rounds also gives the span flag to the next stored
+round. Whether a round is dropped is decided when its first beat is taken,
 so a slot freed during the packet does not save it.
 
 Every accepted round takes a place in the descriptor queue until the window
@@ -919,7 +921,8 @@ The status byte flags the conditions below.
      - the round was dropped and has no events of its own
    * - 3
      - SPAN
-     - the events of the round span a hole
+     - the round is stored, and the accepted round before it was dropped
+       and was not a final-readout round
    * - 4
      - TRANSITION
      - the round is a transition round
