@@ -229,7 +229,8 @@ behind it otherwise. The rules below are applied in order to each packet.
    * - length other than ``PACKET_BEATS``
      - discarded
      - MALFORMED
-   * - first packet after reset
+   * - first well-formed packet, while no round has been accepted since
+       reset
      - accepted
      - none
    * - ``D`` is 0 or ``D >= 2**31``
@@ -396,7 +397,9 @@ listed below.
      - ``CTRL.ARM`` written while the arm state is not IDLE
    * - 6
      - LATE
-     - a round at or after ``ACT_ROUND`` was already accepted
+     - the last accepted round is at or after ``ACT_ROUND`` (serial
+       arithmetic as in section 4.1), never while no round has been
+       accepted since reset
    * - 7
      - BUSY
      - the shadow bank still has rounds of an earlier epoch awaiting records
@@ -417,8 +420,10 @@ cycle. A bank that becomes PENDING on the same clock edge that takes a first
 beat is compared from the next first beat on. While PENDING, at each first
 beat:
 
-1. If a round at or after ``ACT_ROUND`` has already been accepted, the arm
-   is rejected as LATE and the state returns to IDLE.
+1. If the last accepted round is at or after ``ACT_ROUND`` (serial
+   arithmetic as in section 4.1), the arm is rejected as LATE and the
+   state returns to IDLE. This never happens while no round has been
+   accepted since reset.
 2. Otherwise, if the round number of the packet is at or after
    ``ACT_ROUND``, the packet claims the pending bank. If the packet is
    accepted, the epoch switches with it: it becomes the first round of the
