@@ -432,7 +432,8 @@ beat:
    discarded, the claim ends and the bank stays PENDING.
 
 The epoch therefore switches only on an accepted round and only between two
-rounds.
+rounds. ``EPOCH``, ``ARM_STATUS`` and the active window show an activation
+from the cycle after the accepting last beat.
 
 5.4 Disarming
 ~~~~~~~~~~~~~
@@ -948,7 +949,8 @@ Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
 the setting of a bit by an event and a clearing write of it fall in the same
 cycle inside the block, the bit stays set. An
 event shows in ``ERR_STATUS`` and the counters at most four cycles after the
-transfer that causes it. ``BACKLOG``, ``WORST_BACKLOG`` and
+transfer that causes it, except REJECT for a failed validation, which shows
+from cycle ``T+5`` of section 5.2, with ``ARM_STATUS``. ``BACKLOG``, ``WORST_BACKLOG`` and
 ``WORST_LATENCY`` show a transfer exactly four cycles after it, as defined
 in section 6.4. Latency and backlog are reported, never used to decide
 anything. ``irq``
@@ -981,7 +983,7 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
 -------
 
 Reset is synchronous and active low, and the whole block is in one clock
-domain. No transfer completes in a cycle with ``rst_n`` low, the first
+domain. A reset of one cycle is enough. No transfer completes in a cycle with ``rst_n`` low, the first
 cycle of reset included. The outputs are low in reset as listed below.
 
 .. list-table:: Outputs in reset
