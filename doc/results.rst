@@ -43,12 +43,14 @@ reconfiguration targets are listed below.
      - Target
      - Measured
      - Make target
-   * - Throughput at d = 17, 0.3 %, 20,000 rounds
+   * - Throughput at d = 17, 0.3 %, 20,000 rounds, reset default bank
+       (every weight class 0)
      - no overrun
      - 0 rounds dropped, 20,000 records bit-exact, largest backlog 41
        rounds
      - ``make throughput``
-   * - Commit latency at d = 17, 0.1 %, 99.9th percentile
+   * - Commit latency at d = 17, 0.1 %, 99.9th percentile, reset default
+       bank (every weight class 0)
      - 600 cycles
      - 587 cycles over 10,196 windows (mean 398.7, max 687). Median and
        99.9th percentile of the parts: until dispatch 21 and 29, growth
