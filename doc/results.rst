@@ -394,7 +394,7 @@ below.
    * - Layout at 96 MHz, ``MAX_DISTANCE`` 5, unit by unit
      - every net routed, no router DRC violation, no negative setup or
        hold slack at the slow and fast corners
-     - On this revision ``cq_egress`` and ``cq_cfg`` pass (WNS 3.461 and
+     - With the ports gated by ``rst_n``, ``cq_egress`` and ``cq_cfg`` pass (WNS 3.461 and
        1.355 ns slow, 3.903 and 3.061 ns fast, worst hold 0.196 and 0.196
        ns, no DRC violation), and ``cq_ingress`` fails with -0.131 ns of
        setup slack slow and -0.148 and -0.101 ns of hold slack, no DRC
