@@ -14,20 +14,76 @@ target is listed there as well.
 1 Revisions
 -----------
 
-The figures of sections 2 and 4 are of this revision, which adds the root
-hints, the reset gates of the ports, the split of dropped runs at window
-tops, the macro-row reads and the new ``SUSTAIN_WINDOW_MIN`` to release
-1.0. ``make latency``, ``make profile``, ``make sustain`` and ``make sta
-FLOW_VARIANT=units`` ran once on the RTL before the change of
-``SUSTAIN_WINDOW_MIN``, which touches only the validation of a bank at
-d = 11, and ``make throughput``, ``make reconfig`` and ``make accuracy``
-ran once on the RTL with it. Later commits change checkers, tests and
-documents only. Figures that were not measured again, such as those of
-``make gate``, name the release they are of. ``make accuracy-long`` runs
-the model alone for several hours and was not repeated. Its figures were
-entered at revision 64d151f, and the model has changed since in its
-window plan, its status registers and its self-tests. The layout rows name
-the revision they were measured on.
+Each figure is of the commit listed below. Where the commit checked out
+for a run is not recorded, the commit given is the first with the RTL that
+the run used, or the commit that entered the figure, as the last column
+says. The RTL of this revision is that of commit a4baa59, which
+added the root hints. From commit c84b337 until c24a17d the RTL differed
+only in ``SUSTAIN_WINDOW_MIN``, which admitted the window 10 at d = 11.
+
+.. list-table:: Revision of each figure
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Figures
+     - Revision
+     - Basis
+   * - ``make throughput``, ``make accuracy`` and ``make reconfig``
+       (section 2)
+     - c84b337
+     - RTL of the run, commit checked out not recorded
+   * - ``make latency``, ``make profile``, ``make sustain`` and ``make sta
+       FLOW_VARIANT=units`` at full size (sections 2, 4 and 5)
+     - a4baa59
+     - RTL of the run, commit checked out not recorded
+   * - ``make accuracy-long`` (section 2)
+     - 64d151f
+     - entered there, model alone. The model has changed since in its
+       window plan, its status registers and its self-tests
+   * - Tests, mutants, proofs, ``random_start_d17``,
+       ``start_after_reset_d17``, the RAM wrapper bench and the wall time
+       of the eight-core ``.ci/run`` (sections 3 and 4)
+     - 1b4058d
+     - the ``.ci/run``, whose known failures and mutant table are those of
+       1b4058d to e29bb0f, which differ in documents only
+   * - Line, branch and cover point coverage (section 3)
+     - 68e8232
+     - entered with the coverage report, RTL of a4baa59
+   * - Table of the revision with root hints (section 3)
+     - 97a9a5e
+     - RTL of a4baa59 with the benches, harnesses and mutant rows of
+       97a9a5e. The first formal run preceded the harness of 832f50f
+   * - Task times of the root table proofs, the earlier ``.ci/run``
+       times and ``make gate`` (sections 3 and 6)
+     - c10188e
+     - RTL, model and testbench of release 1.0
+   * - Runs from the start seeds 1001, 2002 and 3003, and the shape and
+       cycle counts of the RAM wrapper bench (section 3)
+     - 64d151f
+     - entered there
+   * - Engine cycles per decode at d = 17, support-table updates and the
+       first decode after reset (section 4)
+     - 7ab4ce8
+     - entered there
+   * - Hinted root table rates (section 4)
+     - 601105a
+     - entered there, with the hinted ``cq_uf``
+   * - Root table rates without hints (section 4)
+     - 5fc29b8
+     - entered there, with the walker pool
+   * - Cycles of the memory sweeps after reset (section 4)
+     - 4ab88f2
+     - entered there
+   * - Timing and port check at ``MAX_DISTANCE`` 5 (section 5)
+     - f0863f9
+     - entered there, with the round table in a RAM
+   * - Generic cells and flops of ``cq_uf`` and ``cq_grow`` alone
+       (section 5)
+     - ba8a4e8
+     - entered there, RTL of a4baa59
+   * - Layout (section 6)
+     - per unit
+     - ``syn/README.rst`` section 4.2
 
 2 Requirement Targets
 ---------------------
@@ -137,8 +193,8 @@ the SRAM macro models.
        aim on eight cores
      - This revision on eight cores shared with two layouts of two cores
        each: 29 minutes and 138 core-minutes (mutants 86, regression 41,
-       formal 9, lint and elaboration 2.4), the mutants with one survivor
-       before m15 was given a new test. Release revision on eight cores
+       formal 9, lint and elaboration 2.4), the mutants with one survivor,
+       m15, before it was listed as a known survivor. Release revision on eight cores
        with no other job: 14 minutes and 109 core-minutes (mutants 70 with four copies, regression 32 with
        four slots, formal 6.5, lint and elaboration 1.3). Earlier, on the
        same RTL and testbench: 19 minutes and 146 core-minutes on eight
@@ -167,12 +223,9 @@ the SRAM macro models.
        with every wrapper built from macro models
      - ``make test`` (``dv/unit/common``)
 
-The revision that added the root hints changed ``cq_grow``, ``cq_uf``, the
-RAM wrappers, the port levels in reset and the dropped runs after release
-1.0. Its proofs, the root table bench and the mutant rows of these changes
-were run on it, with the figures below. The rest of the mutant table, the
-regression, coverage and the measurement targets were not run again on it.
-The mutant run was ``make mutants MUTANT_JOBS=2 MUTANT_IDS="m72 m73 m74 m75
+The proofs, the root table bench and the mutant rows of the changes since
+release 1.0 (root hints, RAM wrappers, port levels in reset and dropped
+runs) were first run on their own, with the figures below. The mutant run was ``make mutants MUTANT_JOBS=2 MUTANT_IDS="m72 m73 m74 m75
 m99 m108 m109 m110 m111 m112 m113 m114 m115 m116 m117 m118 m119"``, which
 also ran again the rows m72 to m75 and m99 whose neighbouring lines the
 hints changed. m97, the other such row, was run alone by ``make mutants
@@ -206,8 +259,8 @@ MUTANT_JOBS=2 MUTANT_IDS=m97`` and killed again by
      - m108, m109, m111 to m114 and m116 to m118 killed, m110 and m119
        proved by miters, m115 waived (known issue 13). m72 to m75 and m99
        killed again. 17 rows, 34.4 core-minutes in 707 s with two copies.
-       The table now holds 83 rows to kill, 14 equivalent and 2 waived,
-       and only the rows above ran on this revision
+       The table holds 83 rows to kill, 14 equivalent and 2 waived, and
+       only the rows above ran in this run
      - ``make mutants``
    * - ``desc_words_full_d3``
      - passes
