@@ -229,7 +229,8 @@ behind it otherwise. The rules below are applied in order to each packet.
    * - length other than ``PACKET_BEATS``
      - discarded
      - MALFORMED
-   * - first packet after reset
+   * - first well-formed packet, while no round has been accepted since
+       reset
      - accepted
      - none
    * - ``D`` is 0 or ``D >= 2**31``
@@ -277,8 +278,10 @@ window takes them. A round that is accepted while the pool is full is
 dropped. It still gets a slice and a record, with the hole flag and the
 OVERRUN error, but no events, and it leaves the reference unchanged. The
 next stored round therefore holds every syndrome change across the hole.
-Its record carries the span flag, unless the reference was cleared in
-between. Whether a round is dropped is decided when its first beat is taken,
+A stored round carries the span flag when the accepted round before it was
+dropped and was not a final-readout round, so a final-readout round
+followed by dropped rounds also gives the span flag to the next stored
+round. Whether a round is dropped is decided when its first beat is taken,
 so a slot freed during the packet does not save it.
 
 Every accepted round takes a place in the descriptor queue until the window
@@ -394,7 +397,9 @@ listed below.
      - ``CTRL.ARM`` written while the arm state is not IDLE
    * - 6
      - LATE
-     - a round at or after ``ACT_ROUND`` was already accepted
+     - the last accepted round is at or after ``ACT_ROUND`` (serial
+       arithmetic as in section 4.1), never while no round has been
+       accepted since reset
    * - 7
      - BUSY
      - the shadow bank still has rounds of an earlier epoch awaiting records
@@ -415,8 +420,10 @@ cycle. A bank that becomes PENDING on the same clock edge that takes a first
 beat is compared from the next first beat on. While PENDING, at each first
 beat:
 
-1. If a round at or after ``ACT_ROUND`` has already been accepted, the arm
-   is rejected as LATE and the state returns to IDLE.
+1. If the last accepted round is at or after ``ACT_ROUND`` (serial
+   arithmetic as in section 4.1), the arm is rejected as LATE and the
+   state returns to IDLE. This never happens while no round has been
+   accepted since reset.
 2. Otherwise, if the round number of the packet is at or after
    ``ACT_ROUND``, the packet claims the pending bank. If the packet is
    accepted, the epoch switches with it: it becomes the first round of the
@@ -425,7 +432,8 @@ beat:
    discarded, the claim ends and the bank stays PENDING.
 
 The epoch therefore switches only on an accepted round and only between two
-rounds.
+rounds. ``EPOCH``, ``ARM_STATUS`` and the active window show an activation
+from the cycle after the accepting last beat.
 
 5.4 Disarming
 ~~~~~~~~~~~~~
@@ -677,8 +685,10 @@ The registers are listed below. Access types are RO (read only), RW, WO
      - RO
      - 0x00000200
      - [1:0] state (0 IDLE, 1 VALIDATING, 2 PENDING), [2] ``DISARM_HELD``,
-       [3] claim in progress, [7:4] last rejection reason, [8] active bank,
-       [9] bank 0 locked, [10] bank 1 locked
+       [3] claim in progress, from the cycle of the claiming first beat
+       through the cycle of an accepting last beat, and clear from the
+       cycle of a discarding last beat, [7:4] last rejection reason,
+       [8] active bank, [9] bank 0 locked, [10] bank 1 locked
    * - 0x014
      - ``EPOCH``
      - RO
@@ -742,7 +752,8 @@ The registers are listed below. Access types are RO (read only), RW, WO
      - active bank, layout below
 
 ``ARM_STATUS`` reads 0x00000200 after reset, because bank 0 is active and
-therefore locked. Counters wrap at ``2**32``. Backlog and commit latency are
+therefore locked. Counters wrap at ``2**32``. Bits that no field names, in
+a register or in the geometry word of a bank, read zero and ignore writes. Backlog and commit latency are
 defined in section 6.4.
 
 6.3 Bank layout
@@ -916,7 +927,8 @@ The status byte flags the conditions below.
      - the round was dropped and has no events of its own
    * - 3
      - SPAN
-     - the events of the round span a hole
+     - the round is stored, and the accepted round before it was dropped
+       and was not a final-readout round
    * - 4
      - TRANSITION
      - the round is a transition round
@@ -937,7 +949,8 @@ Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
 the setting of a bit by an event and a clearing write of it fall in the same
 cycle inside the block, the bit stays set. An
 event shows in ``ERR_STATUS`` and the counters at most four cycles after the
-transfer that causes it. ``BACKLOG``, ``WORST_BACKLOG`` and
+transfer that causes it, except REJECT for a failed validation, which shows
+from cycle ``T+5`` of section 5.2, with ``ARM_STATUS``. ``BACKLOG``, ``WORST_BACKLOG`` and
 ``WORST_LATENCY`` show a transfer exactly four cycles after it, as defined
 in section 6.4. Latency and backlog are reported, never used to decide
 anything. ``irq``
@@ -970,7 +983,7 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
 -------
 
 Reset is synchronous and active low, and the whole block is in one clock
-domain. No transfer completes in a cycle with ``rst_n`` low, the first
+domain. A reset of one cycle is enough. No transfer completes in a cycle with ``rst_n`` low, the first
 cycle of reset included. The outputs are low in reset as listed below.
 
 .. list-table:: Outputs in reset
