@@ -60,6 +60,13 @@ void Harness::fail(const std::string& message) {
   throw TestFailure("cycle " + std::to_string(cycle_) + ": " + message);
 }
 
+// Verilator matches the prefix without its leading plus
+std::string Harness::plusarg(const std::string& prefix) const {
+  const std::string bare = !prefix.empty() && prefix[0] == '+' ? prefix.substr(1) : prefix;
+  const std::string match = context_->commandArgsPlusMatch(bare.c_str());
+  return match.size() > bare.size() ? match.substr(bare.size() + 1) : "";
+}
+
 void Harness::note(const std::string& message) {
   std::printf("  [%llu] %s\n", static_cast<unsigned long long>(cycle_), message.c_str());
 }

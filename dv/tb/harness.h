@@ -137,6 +137,9 @@ class Harness {
 
   void fail(const std::string& message);
 
+  // Value of a plusarg such as +bank=2, empty when absent
+  std::string plusarg(const std::string& prefix) const;
+
   // Status registers and port levels for a failure report
   std::string register_snapshot();
   void note(const std::string& message);

@@ -9,6 +9,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -947,6 +948,220 @@ void reconfig_d17(Harness& h) {
   meter.require_bound("reconfiguration at d = 17");
 }
 
+// -----------------------------------------------------------------------------
+// Sustained windows at the top level
+// -----------------------------------------------------------------------------
+// Rounds every 96 cycles with no jitter and no gaps, TREADY high, one bank of
+// random weight classes armed for the first round. Drops are taken from the
+// records, so that a run that falls behind is measured to its end.
+struct SustainSetup {
+  std::string name;
+  int bank = 0;
+  int distance = 0;
+  int window = 0;
+  bool random_time = true;
+  uint64_t seed = 0;
+  uint64_t rounds = 0;
+};
+
+// Hooks of the harness put back when a run ends or fails, because the run's
+// own hooks refer to its locals
+struct SavedHooks {
+  Harness& h;
+  std::function<void()> cycle;
+  std::function<void(const Packet&)> last_beat;
+  std::function<void(const SinkRecord&)> record;
+  std::function<void(const Harness::PortLevels&)> levels;
+
+  explicit SavedHooks(Harness& harness)
+      : h(harness),
+        cycle(harness.on_cycle),
+        last_beat(harness.source.on_last_beat),
+        record(harness.sink.on_record),
+        levels(harness.on_levels) {}
+  ~SavedHooks() {
+    h.on_cycle = cycle;
+    h.source.on_last_beat = last_beat;
+    h.sink.on_record = record;
+    h.on_levels = levels;
+    decode_events.harness = nullptr;
+  }
+};
+
+int plusarg_number(Harness& h, const char* prefix, int low, int high, int fallback) {
+  const std::string text = h.plusarg(prefix);
+  if (text.empty()) return fallback;
+  char* end = nullptr;
+  const long value = std::strtol(text.c_str(), &end, 10);
+  if (*end != '\0' || value < low || value > high)
+    h.fail(std::string(prefix) + text + " is outside " + std::to_string(low) + " to " + std::to_string(high));
+  return static_cast<int>(value);
+}
+
+void sustain_run(Harness& h, const SustainSetup& setup) {
+  start(h);
+  allow_drops(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+
+  Random draws(setup.seed);
+  cqm::Bank bank = h.default_bank(setup.distance, setup.window);
+  for (int graph = 0; graph < 2; graph++) {
+    for (int n = 0; n < h.patch.qubit_max(); n++) bank.spatial_class[graph][n] = draws.below(4);
+    for (int pos = 0; pos < h.patch.stab_max(); pos++)
+      bank.time_class[graph][pos] = setup.random_time ? draws.below(4) : 0;
+  }
+  uint32_t round = 1;
+  arm_bank(h, bank, round);
+
+  Noise noise(h.patch, setup.seed + 1000);
+  noise.set_rates(OPERATING_RATE, OPERATING_RATE);
+  noise.set_junk(true);
+  noise.set_distance(setup.distance);
+  h.cuts = default_cuts(h.patch, setup.distance);
+
+  // backlog after every cycle, by quarter of the rounds accepted
+  SavedHooks saved(h);
+  decode_events = DecodeEvents();
+  decode_events.harness = &h;
+  const uint64_t rounds = setup.rounds;
+  uint64_t accepted = 0;
+  uint64_t retired = 0;
+  uint64_t quarter_worst[4] = {0, 0, 0, 0};
+  uint64_t input_stalls = 0;
+  h.source.on_last_beat = [&, last_beat = saved.last_beat](const Packet& packet) {
+    accepted++;
+    last_beat(packet);
+  };
+  h.sink.on_record = [&, record = saved.record](const SinkRecord& sink_record) {
+    retired++;
+    record(sink_record);
+  };
+  h.on_cycle = [&, cycle = saved.cycle] {
+    const uint64_t backlog = accepted > retired ? accepted - retired : 0;
+    const uint64_t quarter = accepted == 0 ? 0 : std::min<uint64_t>(3, (accepted - 1) * 4 / rounds);
+    quarter_worst[quarter] = std::max(quarter_worst[quarter], backlog);
+    if (cycle) cycle();
+  };
+  h.on_levels = [&, levels = saved.levels](const Harness::PortLevels& port) {
+    if (!port.reset && port.in_valid && !port.in_ready) input_stalls++;
+    if (levels) levels(port);
+  };
+  StallMeter meter(h, 0.0);
+
+  // first beat of round r in cycle begin + 96 * r
+  const uint64_t begin = h.cycle();
+  h.set_next_slot(begin + ROUND_CYCLES);
+  const auto wall = std::chrono::steady_clock::now();
+  for (uint64_t sent = 1; sent <= rounds; sent++) {
+    h.send_noisy(noise, round++, sent % 1000 == 0 || sent == rounds);
+    keep_fed(h);
+    if (sent % 600 == 0) {
+      const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall).count();
+      h.note(std::to_string(sent) + " rounds sent, " + std::to_string(meter.holes()) + " dropped, " +
+             std::to_string(meter.over()) + " records over the stall bound so far, " + format("%.0f s", seconds));
+    }
+  }
+  h.drain(4000000);
+
+  const uint32_t cnt_accepted = h.read(CQ_REG_CNT_ACCEPTED);
+  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  const uint32_t errors = h.read(CQ_REG_ERR_STATUS);
+  const uint32_t worst_backlog = h.read(CQ_REG_WORST_BACKLOG);
+  const uint32_t worst_latency = h.read(CQ_REG_WORST_LATENCY);
+  const bool overrun = (errors & CQ_ERR_OVERRUN) != 0;
+  const uint64_t lost = cnt_accepted > meter.distinct() ? cnt_accepted - meter.distinct() : 0;
+  const uint64_t largest = *std::max_element(quarter_worst, quarter_worst + 4);
+
+  // window dispatches, the earlier graph of each decode
+  const size_t decodes = std::min(decode_events.dispatched[0].size(), decode_events.dispatched[1].size());
+  uint64_t gap_sum = 0;
+  uint64_t gap_max = 0;
+  for (size_t k = 1; k < decodes; k++) {
+    const uint64_t previous = std::min(decode_events.dispatched[0][k - 1], decode_events.dispatched[1][k - 1]);
+    const uint64_t current = std::min(decode_events.dispatched[0][k], decode_events.dispatched[1][k]);
+    gap_sum += current - previous;
+    gap_max = std::max(gap_max, current - previous);
+  }
+  const double gap_mean = decodes > 1 ? static_cast<double>(gap_sum) / static_cast<double>(decodes - 1) : 0.0;
+
+  std::printf("%s bank %d: d = %d, w = %d, random spatial%s classes, bank seed %llu\n", setup.name.c_str(),
+              setup.bank, setup.distance, setup.window, setup.random_time ? " and time" : " and zero time",
+              static_cast<unsigned long long>(setup.seed));
+  std::printf("rounds %llu, records %llu (%llu bit-exact with the model), dropped rounds %llu, OVERRUN %d, "
+              "input stall cycles %llu\n",
+              static_cast<unsigned long long>(rounds), static_cast<unsigned long long>(meter.distinct()),
+              static_cast<unsigned long long>(h.scoreboard.compared()),
+              static_cast<unsigned long long>(meter.holes()), overrun ? 1 : 0,
+              static_cast<unsigned long long>(input_stalls));
+  std::printf("backlog: largest %llu rounds, by quarter %llu %llu %llu %llu, WORST_BACKLOG %u, WORST_LATENCY %u "
+              "cycles\n",
+              static_cast<unsigned long long>(largest), static_cast<unsigned long long>(quarter_worst[0]),
+              static_cast<unsigned long long>(quarter_worst[1]), static_cast<unsigned long long>(quarter_worst[2]),
+              static_cast<unsigned long long>(quarter_worst[3]), worst_backlog, worst_latency);
+  std::printf("window dispatch: %zu decodes, mean %.1f, longest %llu cycles between consecutive ones\n", decodes,
+              gap_mean, static_cast<unsigned long long>(gap_max));
+  for (const StallCase& item : meter.first_over())
+    std::printf("over the stall bound: round %u, %llu cycles against %llu\n", item.round,
+                static_cast<unsigned long long>(item.stall), static_cast<unsigned long long>(item.bound));
+  figure("dropped rounds", std::to_string(meter.holes()) + " of " + std::to_string(rounds), "0", meter.holes() == 0);
+  figure("output stall over one window",
+         std::to_string(meter.over()) + " of " + std::to_string(meter.checked()) + " records, worst " + meter.worst(),
+         "0", meter.over() == 0);
+  figure("lost, duplicated, misordered records",
+         std::to_string(lost) + ", " + std::to_string(meter.duplicated()) + ", " + std::to_string(meter.misordered()),
+         "0, 0, 0", lost + meter.duplicated() + meter.misordered() == 0);
+
+  const bool passed = meter.holes() == 0 && !overrun && meter.over() == 0 && meter.unmatched() == 0 &&
+                      meter.checked() > 0 && lost + meter.duplicated() + meter.misordered() == 0 &&
+                      h.scoreboard.compared() == meter.records();
+  std::printf("sustain result: run=%s bank=%d d=%d w=%d rounds=%llu records=%llu exact=%llu dropped=%llu overrun=%d "
+              "over=%llu checked=%llu stall=%llu bound=%llu backlog=%llu q1=%llu q2=%llu q3=%llu q4=%llu "
+              "worst_backlog=%u worst_latency=%u dispatch_mean=%.1f dispatch_max=%llu input_stalls=%llu pass=%d\n",
+              setup.name.c_str(), setup.bank, setup.distance, setup.window, static_cast<unsigned long long>(rounds),
+              static_cast<unsigned long long>(meter.distinct()),
+              static_cast<unsigned long long>(h.scoreboard.compared()),
+              static_cast<unsigned long long>(meter.holes()), overrun ? 1 : 0,
+              static_cast<unsigned long long>(meter.over()), static_cast<unsigned long long>(meter.checked()),
+              static_cast<unsigned long long>(meter.worst_stall()), static_cast<unsigned long long>(meter.worst_bound()),
+              static_cast<unsigned long long>(largest), static_cast<unsigned long long>(quarter_worst[0]),
+              static_cast<unsigned long long>(quarter_worst[1]), static_cast<unsigned long long>(quarter_worst[2]),
+              static_cast<unsigned long long>(quarter_worst[3]), worst_backlog, worst_latency, gap_mean,
+              static_cast<unsigned long long>(gap_max), static_cast<unsigned long long>(input_stalls), passed ? 1 : 0);
+  std::fflush(stdout);
+
+  if (dropped != meter.holes()) h.fail("CNT_DROPPED differs from the records with HOLE");
+  if (overrun != (dropped != 0)) h.fail("OVERRUN does not match the dropped rounds");
+  if (!passed) h.fail(setup.name + " bank " + std::to_string(setup.bank) + " did not sustain one round per 96 cycles");
+}
+
+// Four banks a configuration, chosen with +bank=N
+SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool random_time, uint64_t seed_base) {
+  SustainSetup setup;
+  setup.name = name;
+  setup.bank = plusarg_number(h, "+bank=", 0, 3, 0);
+  setup.distance = distance;
+  setup.window = distance;
+  setup.random_time = random_time;
+  setup.seed = seed_base + static_cast<uint64_t>(setup.bank);
+  setup.rounds = setting("CQ_SUSTAIN_ROUNDS", 2400);
+  return setup;
+}
+
+void sustain_classes_d17(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d17", 17, true, 4401)); }
+void sustain_classes_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d15", 15, true, 4501)); }
+void sustain_spatial_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_spatial_d15", 15, false, 4601)); }
+
+// Every odd distance at w = d, chosen with +distance=D and +bank=N. A window
+// below SUSTAIN_WINDOW_MIN is rejected by validation and cannot be armed.
+void sustain_sweep(Harness& h) {
+  const int distance = plusarg_number(h, "+distance=", 3, h.patch.max_distance(), h.patch.max_distance());
+  if (distance % 2 == 0) h.fail("+distance=" + std::to_string(distance) + " is even");
+  SustainSetup setup = sustain_setup(h, "sustain_sweep", distance, true, 4700 + 10 * static_cast<uint64_t>(distance));
+  setup.rounds = setting("CQ_SUSTAIN_SWEEP_ROUNDS", 2000);
+  sustain_run(h, setup);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& measurement_list() {
@@ -961,6 +1176,10 @@ const std::vector<TestCase>& measurement_list() {
       {"window_sweep_d5",   5,  205, 20000000,      window_sweep_d5},
       {"reconfig_d5",       5,  206, 40000000,      reconfig_d5},
       {"reconfig_d17",      17, 208, 4000000000ULL, reconfig_d17},
+      {"sustain_classes_d17", 17, 210, 4000000000ULL, sustain_classes_d17},
+      {"sustain_classes_d15", 17, 211, 4000000000ULL, sustain_classes_d15},
+      {"sustain_spatial_d15", 17, 212, 4000000000ULL, sustain_spatial_d15},
+      {"sustain_sweep",       17, 213, 4000000000ULL, sustain_sweep},
   };
   return runs;
 }
