@@ -1800,6 +1800,75 @@ void reject_sustain_d5(Harness& h) {
   if (h.model.epoch() != 1) h.fail("bank at the smallest accepted window did not activate");
 }
 
+// Smallest sustained window by distance as the Interface Specification
+// tables it, checked against the register header and the model. At every odd
+// distance the window below it is rejected with SUSTAIN and the window itself
+// is taken and then disarmed, with random weight classes in both banks.
+void reject_sustain_d17(Harness& h) {
+  static const int specified[8][2] = {{3, 3}, {5, 5}, {7, 7}, {9, 9}, {11, 11}, {13, 13}, {15, 15}, {17, 17}};
+  for (const auto& entry : specified) {
+    const int distance = entry[0];
+    if (distance > h.patch.max_distance()) continue;
+    if (static_cast<int>(cq_sustain_window_min(static_cast<uint32_t>(distance))) != entry[1])
+      h.fail("cq_sustain_window_min(" + std::to_string(distance) + ") is " +
+             std::to_string(cq_sustain_window_min(static_cast<uint32_t>(distance))) + ", specified " +
+             std::to_string(entry[1]));
+    if (SUSTAIN_WINDOW_MIN[distance] != entry[1])
+      h.fail("model SUSTAIN_WINDOW_MIN[" + std::to_string(distance) + "] is " +
+             std::to_string(SUSTAIN_WINDOW_MIN[distance]) + ", specified " + std::to_string(entry[1]));
+  }
+
+  power_up(h);
+  Noise noise(h.patch, 36);
+  noise.set_rates(0.003, 0.003);
+  noise.set_junk(true);
+  uint32_t round = 300;
+  send_rounds(h, noise, round, 4);
+
+  int rejected = 0;
+  int taken = 0;
+  for (const auto& entry : specified) {
+    const int distance = entry[0];
+    const int smallest = entry[1];
+    if (distance > h.patch.max_distance()) continue;
+    h.run_until([&h] { return h.source.idle(); }, 5000, "source idle");
+
+    // one below the range
+    if (smallest - 1 >= 1) {
+      cqm::Bank below = h.default_bank(distance, smallest - 1);
+      random_classes(h, below);
+      const std::string what = "d = " + std::to_string(distance) + ", w = " + std::to_string(smallest - 1);
+      expect_rejected(h, below, round + 200, CQ_REJECT_SUSTAIN, what);
+      if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_REJECT)) h.fail("ERR_STATUS write met PSLVERR");
+      rejected++;
+    }
+
+    // the smallest window of the range
+    cqm::Bank inside = h.default_bank(distance, smallest);
+    random_classes(h, inside);
+    const std::string what = "d = " + std::to_string(distance) + ", w = " + std::to_string(smallest);
+    if (h.write_bank(inside) != 0) h.fail(what + ": shadow bank write met PSLVERR");
+    if (h.write(CQ_REG_ACT_ROUND, round + 200)) h.fail(what + ": ACT_ROUND write met PSLVERR");
+    if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail(what + ": CTRL.ARM write met PSLVERR");
+    h.wait(VALIDATE_WAIT);
+    const uint32_t status = h.read(CQ_REG_ARM_STATUS);
+    if (state_of(status) != CQ_ARM_PENDING)
+      h.fail(what + ": ARM_STATUS state " + std::to_string(state_of(status)) + " reason " +
+             std::to_string(reason_of(status)) + ", expected PENDING");
+    if (h.read(CQ_REG_ERR_STATUS) & CQ_ERR_REJECT) h.fail(what + ": REJECT set by a bank inside the range");
+    if (h.write(CQ_REG_CTRL, CQ_CTRL_DISARM)) h.fail(what + ": CTRL.DISARM write met PSLVERR");
+    h.wait(2);
+    if (state_of(h.read(CQ_REG_ARM_STATUS)) != CQ_ARM_IDLE) h.fail(what + ": still armed after CTRL.DISARM");
+    taken++;
+    send_rounds(h, noise, round, 2);
+  }
+
+  send_segment(h, noise, round, 2 * h.patch.max_distance() + 4);
+  finish(h, 300000);
+  if (epoch_number(h) != 0) h.fail("a rejected or disarmed bank switched the epoch");
+  h.note(std::to_string(rejected) + " banks rejected with SUSTAIN, " + std::to_string(taken) + " taken");
+}
+
 // Reconfigures into the smallest accepted window of a distance and back out,
 // with TREADY low in a fifth of the cycles and in half of them around every
 // switch, and holds every record to the stall bound. TREADY is never held
@@ -2291,6 +2360,7 @@ const std::vector<TestCase>& test_list() {
       {"reconfig_distance_d17",    17, 123, 400000,  reconfig_distance_d17},
       {"reject_reasons_d5",        5,  124, 300000,  reject_reasons_d5},
       {"reject_sustain_d5",        5,  125, 400000,  reject_sustain_d5},
+      {"reject_sustain_d17",       17, 138, 400000,  reject_sustain_d17},
       {"stall_smallest_window_d3", 5,  126, 1500000, stall_smallest_window_d3},
       {"arm_status_claim_d5",      5,  127, 300000,  arm_status_claim_d5},
       {"stall_smallest_window_d17", 17, 128, 3000000, stall_smallest_window_d17},
