@@ -81,8 +81,8 @@ elab:
 test:
 	$(MAKE) -C dv test
 
-.PHONY: throughput latency accuracy accuracy-long reconfig
-throughput latency accuracy accuracy-long reconfig:
+.PHONY: throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep
+throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep:
 	$(MAKE) -C dv $@
 
 .PHONY: sustain

@@ -430,8 +430,18 @@ define measure
 @exit $$(cat $(MEAS_LOGS)/$(2).status)
 endef
 
+# The default bank first, then bank 0 of sustain_classes_d17. Both run when
+# the first fails.
 throughput: build-meas-d17
-	$(call measure,d17,throughput_d17)
+	@mkdir -p $(MEAS_LOGS)
+	@failed=""; \
+	for run in throughput_d17:throughput_d17: sustain_classes_d17:sustain_classes_d17_bank0:+bank=0; do \
+	  name=$${run%%:*}; rest=$${run#*:}; log=$${rest%%:*}; plusargs=$${rest#*:}; \
+	  { $(BUILD_MEAS)/d17/Vcq_top +test=$$name $$plusargs $(MEAS_RUN_FLAGS) 2>&1; echo $$? > $(MEAS_LOGS)/$$log.status; } \
+	    | tee $(MEAS_LOGS)/$$log.log; \
+	  [ "$$(cat $(MEAS_LOGS)/$$log.status)" = 0 ] || failed="$$failed $$log"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "throughput failed:$$failed"; exit 1; fi
 
 # Two halves side by side, each of about 5,100 windows, which take about
 # 46 minutes at the 3,000 cycles a second of the full-size build; the
@@ -499,6 +509,34 @@ accuracy-long: build-meas-d17
 	     --jobs $(ACCURACY_LONG_JOBS) $(if $(filter 1,$(ACCURACY_LONG_RESUME)),--resume) $(ACCURACY_LONG_PLAN) 2>&1; echo $$? > $(MEAS_LOGS)/accuracy_long.status; } \
 	  | tee $(MEAS_LOGS)/accuracy_long.log
 	@exit $$(cat $(MEAS_LOGS)/accuracy_long.status)
+
+# -----------------------------------------------------------------------------
+# Sustained windows at the top level
+# -----------------------------------------------------------------------------
+# Four banks of random weight classes per configuration, each bank a run of
+# its own (+bank=N), SUSTAIN_TOP_JOBS of them side by side. The run length is
+# CQ_SUSTAIN_ROUNDS, 2,400 rounds by default.
+SUSTAIN_TOP_JOBS   ?= 3
+SUSTAIN_SWEEP_JOBS ?= 3
+SUSTAIN_BANKS      := 0 1 2 3
+SUSTAIN_TOP_RUNS   := $(foreach run,sustain_classes_d17 sustain_classes_d15 sustain_spatial_d15, \
+                        $(foreach bank,$(SUSTAIN_BANKS),$(run):bank=$(bank)))
+
+# Every odd distance at w = d, 2,000 rounds (CQ_SUSTAIN_SWEEP_ROUNDS). The
+# window d - 1 is below SUSTAIN_WINDOW_MIN at every distance, so validation
+# rejects it, and the table lists it as not run.
+SUSTAIN_SWEEP_RUNS := $(foreach distance,3 5 7 9 11 13 15 17, \
+                        $(foreach bank,$(SUSTAIN_BANKS),sustain_sweep:distance=$(distance),bank=$(bank)))
+
+.PHONY: sustain-top sustain-sweep
+
+sustain-top: build-meas-d17
+	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_top \
+	  --jobs $(SUSTAIN_TOP_JOBS) --flags "$(MEAS_RUN_FLAGS)" $(SUSTAIN_TOP_RUNS)
+
+sustain-sweep: build-meas-d17
+	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_sweep \
+	  --jobs $(SUSTAIN_SWEEP_JOBS) --flags "$(MEAS_RUN_FLAGS)" --sweep $(SUSTAIN_SWEEP_RUNS)
 
 # Every run goes ahead when an earlier one fails, and the target fails after
 # the last. reconfig_d17 takes about four minutes on one core.
