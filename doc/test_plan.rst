@@ -301,6 +301,13 @@ regression. That branch runs at full size in the measurement builds.
        set and the epoch does not change. Then the order of the distance,
        window, sustained range and mask checks, and the activation of the
        smallest accepted window.
+   * - ``reject_sustain_d17``
+     - 17
+     - The ``SUSTAIN_WINDOW_MIN`` table of the Interface Specification,
+       section 5.6, compared with ``cq_sustain_window_min`` and the model.
+       At every odd distance a bank of random weight classes one below the
+       smallest window is rejected with SUSTAIN, and one at the smallest
+       window becomes PENDING and is disarmed. The epoch does not change.
    * - ``stall_smallest_window_d3``
      - 5
      - Reconfiguration into the smallest accepted window at distance 3, then
@@ -1019,7 +1026,8 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - Make target
    * - Throughput
      - d = 17, rounds every 96 cycles, 0.3% data and measurement noise,
-       20,000 rounds (``throughput_d17``)
+       20,000 rounds on the reset bank (``throughput_d17``), then bank 0 of
+       ``sustain_classes_d17``
      - no overrun
      - ``throughput``
    * - Latency
@@ -1049,6 +1057,13 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - the rule of section 5.6 of the Chandalar-QEC Interface
        Specification
      - ``sustain``
+   * - Sustained windows, top level
+     - d = w = 17 and d = w = 15 with random spatial and time classes, and
+       d = w = 15 with random spatial classes and time class 0, four banks
+       each, 2,400 rounds every 96 cycles at 0.3% noise, TREADY high
+     - no dropped round, no output stall longer than one window, every
+       record bit-exact and in order
+     - ``sustain-top``
    * - Coverage
      - the runs of the regression on the builds with coverage
      - 90% of lines and branch arms, every cover point hit
@@ -1080,6 +1095,56 @@ which is bound in the measurement builds only.
      - the later of the two graphs' peel ``done`` pulses
    * - record output
      - the last beat of the records, which can come before peeling ends
+
+``make sustain-top`` runs ``sustain_classes_d17``, ``sustain_classes_d15``
+and ``sustain_spatial_d15`` on the measurement build of ``MAX_DISTANCE`` 17,
+one run per bank (``+bank=0`` to ``+bank=3``), three side by side
+(``SUSTAIN_TOP_JOBS``). Each bank draws its weight classes from a fixed seed
+(4401 to 4404, 4501 to 4504 and 4601 to 4604). Nothing is dead, and both
+reference-valid masks are set at every position present at the distance.
+The bank is armed for round 1, and the first beat of round r follows in
+cycle 96 r after the arm, with no jitter and no gap between beats. A final
+readout comes every 1,000 rounds and at the end. The run length is
+``CQ_SUSTAIN_ROUNDS``. Drops are taken from the records, so a run that falls
+behind goes on to its end. Each run prints the figures below, and the target
+prints them as one table and fails when any run fails.
+
+.. list-table:: Sustained-window run figures
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Source
+   * - records bit-exact
+     - records compared with the model in the same run
+   * - dropped rounds, OVERRUN
+     - records with HOLE, checked against ``CNT_DROPPED``, and the sticky
+       bit of ``ERR_STATUS``
+   * - records over the stall bound, worst stall
+     - the stall meter of the reconfiguration runs, with TREADY never low
+   * - backlog by quarter
+     - rounds accepted less records sent after every cycle, largest in each
+       quarter of the rounds accepted, and ``WORST_BACKLOG``
+   * - ``WORST_LATENCY``
+     - read after the last record
+   * - window dispatch
+     - mean and longest cycles between the first defect beats of
+       consecutive decodes, the earlier graph of each, from
+       ``cq_latency_probe``
+   * - input stall cycles
+     - cycles with ``s_axis_tvalid`` high and ``s_axis_tready`` low
+
+A run passes with no dropped round, OVERRUN clear, no record over the stall
+bound, every record bit-exact and none lost, repeated or misordered.
+
+``make sustain-sweep`` runs ``sustain_sweep`` at w = d for every odd d from
+3 to 17 with random spatial and time classes, four banks each (``+distance``
+and ``+bank``), 2,000 rounds each (``CQ_SUSTAIN_SWEEP_ROUNDS``), three side
+by side (``SUSTAIN_SWEEP_JOBS``). It prints the banks passing, the worst
+stall against the bound, the dropped rounds and the worst backlog for each
+distance. The window d - 1 is not run. Validation rejects it with SUSTAIN at
+every distance, and the ports offer no other way to arm it, so the table
+lists it as not run.
 
 ``make reconfig`` first runs ``window_sweep_d5``, which sends 1,000 rounds
 (``CQ_SWEEP_ROUNDS``) at 0.3% with TREADY high at every accepted window of

@@ -36,11 +36,11 @@ def run_one(binary, flags, logs, run):
 
 def top_table(outcomes):
     header = ("run", "rounds", "exact", "dropped", "OVERRUN", "over bound", "worst stall/bound", "backlog",
-              "by quarter", "WORST_BACKLOG", "WORST_LATENCY", "dispatch mean/max", "result")
+              "by quarter", "WORST_BACKLOG", "WORST_LATENCY", "dispatch mean/max", "input stalls", "result")
     rows = [header]
     for label, status, result, line, log in outcomes:
         if result is None:
-            rows.append((label,) + ("-",) * 11 + ("FAIL (no result line, log " + log + ")",))
+            rows.append((label,) + ("-",) * 12 + ("FAIL (no result line, log " + log + ")",))
             continue
         rows.append((
             label,
@@ -55,6 +55,7 @@ def top_table(outcomes):
             result["worst_backlog"],
             result["worst_latency"],
             f"{result['dispatch_mean']}/{result['dispatch_max']}",
+            result["input_stalls"],
             "PASS" if status == 0 and result["pass"] == "1" else "FAIL",
         ))
     return rows
