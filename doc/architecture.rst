@@ -437,16 +437,18 @@ before ``done``.
 3.8 Commit and records
 ~~~~~~~~~~~~~~~~~~~~~~
 
-When ``cq_window`` dispatches a decode, it first sends the round descriptors
-(``cq_round_t``) of the commit layers to ``cq_frame`` through
+When the first graph dispatches a window, ``cq_window`` sends the round
+descriptors (``cq_round_t``) of its commit layers to ``cq_frame`` through
 ``cq_commit_if``, in round order, with the closure flag added and the stamp
 set to the acceptance time of the window's last round (section 10). Growth
 may start while the commit rounds are still being sent, and the peel stream
-waits until every commit round was accepted, so the frame always holds a
-buffer before the first toggle. ``cq_frame`` holds ready low while no record
-buffer is free. It releases round ``j`` of a buffer to ``cq_egress`` once
-``final_layers`` of both graphs exceeds ``j``, after every record of the
-older buffer. ``cq_record_if`` presents the header of each released record
+of each graph waits until every commit round of its window was accepted, so
+the frame always holds a buffer before the first toggle. ``cq_frame`` holds
+ready low while no record buffer is free. Each peel works on its own
+window, which is the oldest buffer that its ``done`` has not yet closed.
+``cq_frame`` releases round ``j`` of a buffer to ``cq_egress`` once the
+count of both graphs for that buffer exceeds ``j``, after every record of
+the older buffer. ``cq_record_if`` presents the header of each released record
 and then its record image, beat by beat, with the header bits zero.
 ``cq_egress`` merges the header into beat 0.
 
@@ -724,16 +726,21 @@ four entries can move per cycle.
 5.1 Slice ring
 ~~~~~~~~~~~~~~
 
-The ring holds ``LAYER_MAX`` (``2*MAX_DISTANCE``) slices per graph, one RAM
-word of ``STAB_MAX`` event bits per slice. ``cq_window_load`` takes a
-descriptor from the queue head when the ring has room, allocates the slice
-at the tail, and copies the events of a stored round from the pool into
-the ring of each graph. A dropped run is expanded into
-one empty slice per round, carrying the hole flag, and keeps its flags on
-its first round and FINAL on its last. A run starts only once every copy
+The ring holds ``RING_SLICES`` (``3*MAX_DISTANCE``) slices per graph, one
+RAM word of ``STAB_MAX`` event bits per slice. A window of ``2w`` layers
+takes at most ``2*MAX_DISTANCE`` of them, so the ``w`` new slices of the
+next window can be allocated and copied from the pool while the current
+window is decoded. At ``MAX_DISTANCE`` 17 the copy of 17 rounds takes about
+100 cycles, which would otherwise lie between two decodes.
+
+``cq_window_load`` takes a descriptor from the queue head when the ring has
+room, allocates the slice at the tail, and copies the events of a stored
+round from the pool into the ring of each graph. A dropped run is expanded
+into one empty slice per round, carrying the hole flag, and keeps its flags
+on its first round and FINAL on its last. A run starts only once every copy
 has landed, so slices become loaded in ring order. The ring keeps two
 counts, allocated and loaded, and both drop by the commit layers when a
-decode is released. The round descriptor of every slice is kept in flops.
+window is released. The round descriptor of every slice is kept in flops.
 
 5.2 Window formation and dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -763,24 +770,41 @@ the bank of the segment. ``cq_window_check`` asserts that every window
 ends at a slice that holds the newest round of its descriptor
 (``window_top_newest``).
 
-A formed window is dispatched when no decode is active. One decode of both
-graphs runs at a time, and it is released, advancing the ring head by its
-commit layers, when both graphs have finished peeling. The geometry and the
-masks of a decode are taken from the bank of its first slice. Dead
-stabilizers and positions absent at the distance are masked out of the
-stream.
+Formed windows enter a window queue of two entries, in order. Each entry
+holds the kind, layers, commit layers, top, stamp, bank, distance and
+first slice of its window, and whether its commit rounds have all been
+sent. The scanner forms the next window only while an entry is free, and
+starts from the slice after the commit layers of the newest entry.
+
+Each graph decodes the entries in order and on its own. A graph that is
+idle dispatches the oldest entry that it has not yet decoded, so a graph
+can run at most one window ahead of the other. The geometry, the masks and
+the carries of a dispatch are those of the graph and the entry. The first
+dispatch of an entry starts its commit rounds, after those of the older
+entry. The oldest entry is released, advancing the ring head by its commit
+layers and freeing its entry, when both graphs have finished peeling it.
+The ring then holds the ``2w`` slices of the oldest entry and the new
+slices of the next one, at most ``3*MAX_DISTANCE``. Dead stabilizers and
+positions absent at the distance are masked out of the stream.
+
+A window holds its records until both graphs have peeled it, so a record
+still waits for the slower graph of its own window. The faster graph
+starts the next window at once, so the time per window averages the decode
+of each graph rather than the slower of the two.
 
 A window is dispatched as soon as its last slice is allocated and the
 window is formed, whether or not the pool copy of that slice has landed.
 The stream reads the layers in order, at most one per cycle, and holds each
-read until the loaded count of the ring covers the slice. A window of
+read until the loaded count of the ring covers the slice. For the newer
+entry the count is compared past the commit layers of the older one. A window of
 ``2w`` layers therefore reaches its last layer well after the copy has
 landed, and only short closures wait. The checker asserts that no ring
 layer is read before its slice is loaded (``ring_read_loaded``).
 
-Each graph runs the pass states below. Growth of a graph starts on
-dispatch, while the commit rounds are still being sent, and peeling starts
-once growth is done and every commit round has been accepted.
+Each graph runs the pass states below. Growth of a graph starts on its
+dispatch, while the commit rounds of the entry may still be being sent, and
+peeling starts once growth is done and every commit round of the entry has
+been accepted.
 
 .. list-table:: Pass states of cq_window, per graph
    :header-rows: 1
@@ -800,18 +824,21 @@ once growth is done and every commit round has been accepted.
    * - ``PASS_PEEL_WAIT``
      - the stream has ended. Waits for the peel ``done``.
    * - ``PASS_FINISHED``
-     - waits for the other graph, then the decode is released
+     - marks the entry finished for the graph. The entry is released when
+       both graphs have marked it, and the graph returns to ``PASS_IDLE``
+       in the next cycle
 
 5.3 Carries
 ~~~~~~~~~~~
 
 Carries returned by ``cq_peel`` during a decode toggle bits of a carry
-register per graph. When the decode is released, the carries of a normal
-window are held for the next window, those of an epoch closure are held and
-marked for masking, and a final-readout closure clears them. At the next
-dispatch the held carries are masked with the activation reference-valid
-mask of the new bank when they come from an epoch closure, because only
-then is the bank of the new epoch's first slice known.
+register per graph. When the graph finishes the window, the carries of a
+normal window are held for its next window, those of an epoch closure are
+held and marked for masking, and a final-readout closure clears them. At
+the next dispatch of the graph the held carries are masked with the
+activation reference-valid mask of the new bank when they come from an
+epoch closure, because only then is the bank of the new epoch's first slice
+known.
 
 The carries are not written into the ring. They are applied to layer 0 of
 the next window as that layer is read, and that read waits for the loaded
@@ -824,8 +851,10 @@ flight).
 5.4 Commit rounds
 ~~~~~~~~~~~~~~~~~
 
-After dispatch ``cq_window`` sends one ``cq_round_t`` per commit layer to
-``cq_frame``, in ring order, with ``last`` on the final one. The stamp of
+After the first dispatch of an entry, and once the commit rounds of the
+older entry are sent, ``cq_window`` sends one ``cq_round_t`` per commit
+layer of the entry to ``cq_frame``, in ring order, with ``last`` on the
+final one. The stamp of
 every commit round is the stamp of the window (section 3.8). In a closure
 the closure flag is set in every round. ``cq_bank_use_check`` asserts that
 the window, the graph queries of both engines and the frame toggles read a
@@ -1883,10 +1912,16 @@ The checks of the release are listed below.
 ``cq_frame`` holds two record buffers (``FRAME_BUFFERS``), each with a
 record store of ``LAYER_MAX`` slots of ``RECORD_BEATS`` words and one round
 per slot in the round table. A decode fills one buffer with its commit
-rounds, slot ``s`` taking commit layer ``s``. A new decode is taken only
-once the previous one is complete, so the release counts of the peels
-always belong to the newest buffer. A buffer is freed once its decode is
-complete and every record of it has been sent to ``cq_egress``.
+rounds, slot ``s`` taking commit layer ``s``. A new decode is taken as
+soon as a buffer is free, while the older decode may still be peeled by one
+graph. Each frame keeps a peel pointer to the buffer of its graph's
+window, the oldest buffer whose decode its ``done`` has not closed, and
+the toggles and ``final_layers`` of that graph go to that buffer. A decode
+is complete when the ``done`` of both graphs has closed its buffer. A
+buffer is freed once its decode is complete and every record of it has been
+sent to ``cq_egress``. With two buffers a graph that runs one window ahead
+can peel only once the buffer before the older window has been sent, and
+its growth runs meanwhile.
 
 The round table holds the ``cq_round_t`` of every slot, slot ``s`` of
 buffer ``b`` at word ``b*LAYER_MAX + s``. A commit round is written from a
@@ -1921,10 +1956,11 @@ the logical cut of its frame, the logical flip of its slot. The flips of a
 slot are cleared when the slot takes its commit round. A toggle reaches the
 store and the logical flip three cycles after its handshake, so the
 ``final_layers`` of both peels are delayed by ``ReleaseDelay`` (6) cycles
-before they release a record. Each count keeps its highest value, because
-``final_layers`` drops to 0 after ``done``, and takes the whole buffer once
-the ``done`` of its graph has been seen. The release limit of the decode
-buffer is the smaller of the two counts.
+before they release a record. The count of a graph for a buffer is 0
+before its peel pointer reaches the buffer, follows the delayed
+``final_layers`` and keeps its highest value while the pointer is there,
+and takes the whole buffer once the ``done`` of its graph has closed it.
+The release limit of a buffer is the smaller of the two counts.
 
 ``cq_frame_store`` serves the toggles and the beat reads on one port
 pipeline. A toggle takes the port ahead of a read, and a beat read waits for
