@@ -572,9 +572,9 @@ selection of ``cq_sram_pkg`` picks. Instances count both graphs.
    * - slice ring, one per graph
      - ``cq_window``
      - 2
-     - 34 x 144
+     - 51 x 144
      - 5 of 64 x 32
-     - 10 x 12
+     - 15 x 12
      - flops
    * - root table bank
      - ``cq_uf_bank``
@@ -731,7 +731,9 @@ RAM word of ``STAB_MAX`` event bits per slice. A window of ``2w`` layers
 takes at most ``2*MAX_DISTANCE`` of them, so the ``w`` new slices of the
 next window can be allocated and copied from the pool while the current
 window is decoded. At ``MAX_DISTANCE`` 17 the copy of 17 rounds takes about
-100 cycles, which would otherwise lie between two decodes.
+100 cycles, which would otherwise lie between two decodes. This holds for
+normal windows. A closure commits every layer it holds, so the window after
+it may still wait for part of its copy.
 
 ``cq_window_load`` takes a descriptor from the queue head when the ring has
 room, allocates the slice at the tail, and copies the events of a stored
@@ -772,8 +774,10 @@ ends at a slice that holds the newest round of its descriptor
 
 Formed windows enter a window queue of two entries, in order. Each entry
 holds the kind, layers, commit layers, top, stamp, bank, distance and
-first slice of its window, and whether its commit rounds have all been
-sent. The scanner forms the next window only while an entry is free, and
+first slice of its window, a dispatched and a finished bit per graph, and
+whether its commit rounds have started and whether they have all been
+sent. A dispatch is the first of its entry when no graph has dispatched the
+entry yet, and only the first starts the commit rounds. The scanner forms the next window only while an entry is free, and
 starts from the slice after the commit layers of the newest entry.
 
 Each graph decodes the entries in order and on its own. A graph that is
@@ -1915,9 +1919,13 @@ per slot in the round table. A decode fills one buffer with its commit
 rounds, slot ``s`` taking commit layer ``s``. A new decode is taken as
 soon as a buffer is free, while the older decode may still be peeled by one
 graph. Each frame keeps a peel pointer to the buffer of its graph's
-window, the oldest buffer whose decode its ``done`` has not closed, and
-the toggles and ``final_layers`` of that graph go to that buffer. A decode
-is complete when the ``done`` of both graphs has closed its buffer. A
+window, and the toggles and ``final_layers`` of that graph go to that
+buffer. The pointer counts decodes, not buffers, and moves on the ``done``
+of its graph after the ``ReleaseDelay`` pipe below, so the last toggles of
+a decode have landed and its stale ``final_layers`` has passed before it
+moves. A frame takes no toggle while its pointer is on a decode whose
+commit rounds have not all arrived. A decode is complete when the ``done``
+of both graphs has closed its buffer. A
 buffer is freed once its decode is complete and every record of it has been
 sent to ``cq_egress``. With two buffers a graph that runs one window ahead
 can peel only once the buffer before the older window has been sent, and
@@ -1956,11 +1964,13 @@ the logical cut of its frame, the logical flip of its slot. The flips of a
 slot are cleared when the slot takes its commit round. A toggle reaches the
 store and the logical flip three cycles after its handshake, so the
 ``final_layers`` of both peels are delayed by ``ReleaseDelay`` (6) cycles
-before they release a record. The count of a graph for a buffer is 0
+before they release a record. Both counts of a buffer are cleared when it
+takes its first commit round. The count of a graph for a buffer stays 0
 before its peel pointer reaches the buffer, follows the delayed
 ``final_layers`` and keeps its highest value while the pointer is there,
-and takes the whole buffer once the ``done`` of its graph has closed it.
-The release limit of a buffer is the smaller of the two counts.
+and takes the whole buffer once the delayed ``done`` of its graph has
+closed it. The release limit of a buffer is the smaller of the two
+counts.
 
 ``cq_frame_store`` serves the toggles and the beat reads on one port
 pipeline. A toggle takes the port ahead of a read, and a beat read waits for

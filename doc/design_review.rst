@@ -886,3 +886,67 @@ so known issue 4 stays open with the rate of the root hints.
      - minor
      - To be corrected with the change. Not built.
      - not built
+
+10 Window Queue Review
+----------------------
+
+A change of the window and frame units was reviewed against the
+specification and the architecture before any RTL was written: a ring of
+``3*MAX_DISTANCE`` slices, so the next window is copied from the pool while
+the current one is decoded, a window queue of two entries that each graph
+dispatches and decodes on its own, and a peel pointer per frame in
+``cq_frame``. The reviewer found finishes against dispatches, release and
+dispatch in one cycle, commit rounds of two windows, carries of one graph
+while the other still decodes, full queues, epoch closures, bank locks,
+holes, short closures and reset sound, and the ring capacity of ``3w``
+enough at every ``MAX_DISTANCE``. The findings below were fixed in the
+architecture before the RTL was written.
+
+.. list-table:: Window queue findings
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 80
+     - A peel pointer that moves on the undelayed ``done`` takes the stale
+       ``final_layers`` of the finished decode as the count of the next
+       buffer for up to six cycles, so records of the next window are
+       released before that graph has peeled it.
+     - critical
+     - The pointer counts decodes and moves on the delayed ``done``, and
+       both counts of a buffer are cleared when it takes its first commit
+       round.
+     - ``make sustain-top``, ``cq_frame_check``
+   * - 81
+     - An entry that keeps only whether its commit rounds were all sent
+       starts them again when the second graph dispatches it while the
+       first dispatch is still stalled on a full frame.
+     - major
+     - The entry keeps a dispatched and a finished bit per graph and a
+       commit-started bit, and only the first dispatch starts the rounds.
+     - ``cq_window_check``, top-level tests with TREADY low
+   * - 82
+     - Release during peeling counts every commit layer once the stream
+       has ended and no tree is in flight, which leaves out a defect whose
+       check is still in flight.
+     - major
+     - The RTL of ``cq_peel_release`` is checked against this case, and
+       the count waits for an empty check queue.
+     - ``cq_peel_check``
+   * - 83
+     - The RAM table still gave the ring as 34 x 144.
+     - minor
+     - 51 x 144 at ``MAX_DISTANCE`` 17 in the same five macros, and
+       15 x 12 in flops at 5.
+     - ``make sta FLOW_VARIANT=units``
+   * - 84
+     - After a closure, which commits every layer it holds, the next window
+       needs up to ``2w`` new slices and may still wait for part of its
+       copy.
+     - minor
+     - Stated in the architecture as the cost of a closure.
+     - none, performance only
