@@ -1825,14 +1825,15 @@ sweep, so the first decode waits for no sweep but that one.
 Commit layers are released as they become final. ``cq_peel_release`` takes
 the count of final layers as the smaller of the lowest layer of every tree
 in flight and the stream floor less ``R'``, capped at the commit layers.
-When the stream has ended and no tree is in flight, the count is the number
-of commit layers. The stream floor is the layer of the last defect whose
-check is complete, and 0 before the first. A defect that waits at the head
-of the check queue for a free tree slot has not completed its check. The
-lowest layer of a tree is the ``lowest_layer`` of its root state, which
-``cq_peel_schedule`` stores in the slot when the tree starts, and no reach
-is taken off it. The minimum over the slots is registered, so it is one
-cycle old.
+Once the stream has ended, every check is complete and no tree is in
+flight, the count is the number of commit layers. The check of a defect is
+complete when it leaves the check queue, after its find has returned. The
+stream floor is the layer of the last defect whose check is complete, and 0
+before the first. A defect that waits at the head of the check queue for a
+free tree slot has not completed its check. The lowest layer of a tree is
+the ``lowest_layer`` of its root state, which ``cq_peel_schedule`` stores
+in the slot when the tree starts, and no reach is taken off it. The minimum
+over the slots is registered, so it is one cycle old.
 
 ``R'`` is the largest ``low_defect - lowest_layer`` of any cluster whose
 lowest layer lies below the commit layers. ``cq_grow_reach`` keeps it as a
@@ -1902,6 +1903,10 @@ The checks of the release are listed below.
      - no toggle of layer ``j`` enters the output queue of the reverse pass
        after a marker above ``j`` was queued, a marker of the same cycle
        counting as ahead
+   * - ``release_within_pending``
+     - ``cq_peel_check``
+     - while a defect taken from the stream has not completed its check, no
+       marker lies above the stream floor less ``R'``
    * - ``reach_bounded``
      - ``cq_grow_reach_check``
      - ``R' <= floor(G/2)`` in every cycle

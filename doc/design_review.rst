@@ -934,9 +934,12 @@ architecture before the RTL was written.
        has ended and no tree is in flight, which leaves out a defect whose
        check is still in flight.
      - major
-     - The RTL of ``cq_peel_release`` is checked against this case, and
-       the count waits for an empty check queue.
-     - ``cq_peel_check``
+     - Section 8.2 now states what the RTL already did. Every commit
+       layer is taken only once the last defect has left the check queue
+       (``sequence_done``) and no slot is busy, so the RTL was not changed.
+     - ``release_within_pending`` in ``cq_peel_check`` holds in the engine
+       bench and the d5 tests, and fires in the d = 5 engine tests when the
+       count follows the end of the intake instead.
    * - 83
      - The RAM table still gave the ring as 34 x 144.
      - minor

@@ -45,6 +45,12 @@ module cq_peel_check
     input logic [LAYER_W-1:0] marker_layer,
     input logic               toggle_push,
     input logic [LAYER_W-1:0] toggle_push_layer,
+    input logic [LAYER_W-1:0] reach,
+
+    // head of the check queue
+    input logic               head_pop,
+    input logic               head_empty,
+    input logic [LAYER_W-1:0] head_layer,
 
     // clusters
     input logic start_valid,
@@ -367,6 +373,50 @@ module cq_peel_check
   assert property (toggle_push |-> toggle_push_layer >= released_now)
   else $error("toggle queued in a layer that the count has passed");
 
+  // ===========================================================================
+  // Release against pending checks
+  // ===========================================================================
+
+  // A beat is pending from its handshake until it leaves the check queue. The
+  // cluster of a pending defect reaches no lower than the layer of the last
+  // completed check less R', because defects arrive in layer order.
+  localparam int PendingWidth = 6;
+
+  logic [PendingWidth-1:0] checks_pending;
+  logic [     LAYER_W-1:0] checked_floor;
+  logic [     LAYER_W-1:0] pending_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checks_pending <= '0;
+    end else begin
+      checks_pending <= checks_pending + PendingWidth'(defect_valid && defect_ready)
+          - PendingWidth'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || decode_begin) begin
+      checked_floor <= '0;
+    end else if (head_pop && !head_empty) begin
+      checked_floor <= head_layer;
+    end
+  end
+
+  assign pending_bound = (checked_floor > reach) ? checked_floor - reach : '0;
+
+  check_pop_expected :
+  assert property (head_pop |-> checks_pending != '0)
+  else $error("check left the queue without a beat");
+
+  checks_idle_at_done :
+  assert property (done |-> checks_pending == '0)
+  else $error("check still pending at done");
+
+  release_within_pending :
+  assert property (marker_push && (checks_pending != '0) |-> marker_layer <= pending_bound)
+  else $error("release passed a layer that a pending check can still reach");
+
 endmodule
 
 bind cq_peel cq_peel_check u_peel_check (
@@ -402,6 +452,10 @@ bind cq_peel cq_peel_check u_peel_check (
     .marker_layer       (u_release.final_pending),
     .toggle_push        (u_reverse.item_push && !u_reverse.item_next.carry),
     .toggle_push_layer  (u_reverse.item_next.layer),
+    .reach              (edge_if.reach),
+    .head_pop           (head_pop),
+    .head_empty         (head_empty),
+    .head_layer         (head_layer),
     .start_valid        (start_valid),
     .start_parity       (head_root.parity),
     .start_boundary     (head_root.boundary),
