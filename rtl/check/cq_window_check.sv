@@ -17,16 +17,16 @@ module cq_window_check
     // ring
     input logic               alloc,
     input logic               room,
-    input logic [LAYER_W-1:0] tail,
-    input logic [LAYER_W-1:0] alloc_count,
-    input logic [LAYER_W-1:0] loaded_count,
-    input logic [LAYER_W-1:0] head,
-    input logic [LAYER_W-1:0] scan_base,
+    input logic [ RING_W-1:0] tail,
+    input logic [ RING_W-1:0] alloc_count,
+    input logic [ RING_W-1:0] loaded_count,
+    input logic [ RING_W-1:0] head,
+    input logic [ RING_W-1:0] scan_base,
     input logic [LAYER_W-1:0] scan_span,
     input logic [LAYER_W-1:0] formed_layers,
     input logic               form,
     input logic               form_epoch,
-    input logic [LAYER_W-1:0] scan_index,
+    input logic [ RING_W-1:0] scan_index,
 
     // run expansion
     input logic                    load_accept,
@@ -41,7 +41,7 @@ module cq_window_check
     input logic                            pool_read,
     input logic                            pool_copying,
     input logic [ GRAPHS-1:0]              ring_read,
-    input logic [ GRAPHS-1:0][LAYER_W-1:0] ring_read_slice,
+    input logic [ GRAPHS-1:0][ RING_W-1:0] ring_read_slice,
     input logic [ GRAPHS-1:0][LAYER_W-1:0] ring_read_layer,
     input logic [LAYER_W-1:0]              decode_layers,
 
@@ -88,14 +88,14 @@ module cq_window_check
   // acceptance time of that round. The last round of every window must be
   // such a slice, so that the stamp of the window is exact (interface
   // section 6.4): ingress ends a dropped run at each window top.
-  logic [LAYER_MAX-1:0] slice_newest;
-  logic                 alloc_newest;
-  logic [  LAYER_W-1:0] top_slice;
+  logic [RING_SLICES-1:0] slice_newest;
+  logic                   alloc_newest;
+  logic [     RING_W-1:0] top_slice;
 
   assign alloc_newest = (load_accept && (!desc.hole || desc.hole_count == HOLE_COUNT_W'(1))) ||
       (hole_alloc && hole_left == HOLE_COUNT_W'(1));
   assign top_slice = !form_epoch ? scan_index :
-      (scan_index == '0) ? LAYER_W'(LAYER_MAX - 1) : scan_index - 1'b1;
+      (scan_index == '0) ? RING_W'(RING_SLICES - 1) : scan_index - 1'b1;
 
   always_ff @(posedge clk) begin
     if (alloc) slice_newest[tail] <= alloc_newest;
@@ -110,9 +110,21 @@ module cq_window_check
   else $error("slice allocation without one source");
 
 
+  // Occupancy counted here from allocations and releases, because the
+  // count register of the reduced build cannot hold more than RING_SLICES
+  int occupancy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy <= 0;
+    end else begin
+      occupancy <= occupancy + (alloc ? 1 : 0) - (release_window ? int'(decode_commit) : 0);
+    end
+  end
+
   ring_not_overfull :
-  assert property (alloc_count <= LAYER_W'(LAYER_MAX))
-  else $error("ring holds more than LAYER_MAX slices");
+  assert property (occupancy <= RING_SLICES && occupancy == int'(alloc_count))
+  else $error("ring holds %0d slices, count %0d", occupancy, alloc_count);
 
   alloc_needs_room :
   assert property (alloc |-> room)
@@ -190,13 +202,13 @@ module cq_window_check
     ring_read_in_window :
     assert property (ring_read[g] |->
         decode_active && ring_read_layer[g] < decode_layers &&
-        ring_read_slice[g] < LAYER_W'(LAYER_MAX))
+        ring_read_slice[g] < RING_W'(RING_SLICES))
     else $error("ring read of layer %0d outside the window", ring_read_layer[g]);
 
     // Carries flip layer 0 on its read, so this also keeps a carry behind
     // the copy of its slice
     ring_read_loaded :
-    assert property (ring_read[g] |-> ring_read_layer[g] < loaded_count)
+    assert property (ring_read[g] |-> RING_W'(ring_read_layer[g]) < loaded_count)
     else $error("ring read of layer %0d before its slice was loaded", ring_read_layer[g]);
   end
 

@@ -43,45 +43,45 @@ module cq_window
     PASS_FINISHED
   } pass_state_e;
 
-  localparam int RingAddressW = $clog2(LAYER_MAX);
+  localparam int RingAddressW = $clog2(RING_SLICES);
   localparam logic [STATUS_W-1:0] ClosureFlag = STATUS_W'(1) << STATUS_CLOSURE;
 
-  function automatic logic [LAYER_W-1:0] ring_add(input logic [LAYER_W-1:0] index,
-                                                  input logic [LAYER_W-1:0] offset);
-    logic [LAYER_W:0] sum;
+  function automatic logic [RING_W-1:0] ring_add(input logic [RING_W-1:0] index,
+                                                 input logic [RING_W-1:0] offset);
+    logic [RING_W:0] sum;
     sum = {1'b0, index} + {1'b0, offset};
-    if (sum >= (LAYER_W + 1)'(LAYER_MAX)) sum = sum - (LAYER_W + 1)'(LAYER_MAX);
-    return sum[LAYER_W-1:0];
+    if (sum >= (RING_W + 1)'(RING_SLICES)) sum = sum - (RING_W + 1)'(RING_SLICES);
+    return sum[RING_W-1:0];
   endfunction
 
   // ===========================================================================
   // Ring state
   // ===========================================================================
 
-  cq_round_t [LAYER_MAX-1:0] slice_round;
-  logic      [LAYER_MAX-1:0] slice_hole;
-  logic      [  LAYER_W-1:0] head;
-  logic      [  LAYER_W-1:0] tail;
-  logic      [  LAYER_W-1:0] alloc_count;
-  logic      [  LAYER_W-1:0] loaded_count;
-  logic                      room;
+  cq_round_t [RING_SLICES-1:0] slice_round;
+  logic      [RING_SLICES-1:0] slice_hole;
+  logic      [     RING_W-1:0] head;
+  logic      [     RING_W-1:0] tail;
+  logic      [     RING_W-1:0] alloc_count;
+  logic      [     RING_W-1:0] loaded_count;
+  logic                        room;
 
-  logic                      alloc;
-  cq_round_t                 alloc_round;
-  logic                      loaded;
-  logic                      expanding;
-  logic                      write_x;
-  logic                      write_z;
-  logic      [  LAYER_W-1:0] write_slice;
-  logic      [ STAB_MAX-1:0] write_data;
+  logic                        alloc;
+  cq_round_t                   alloc_round;
+  logic                        loaded;
+  logic                        expanding;
+  logic                        write_x;
+  logic                        write_z;
+  logic      [     RING_W-1:0] write_slice;
+  logic      [   STAB_MAX-1:0] write_data;
 
-  logic                      decode_active;
-  logic                      release_window;
-  logic      [  LAYER_W-1:0] decode_commit;
-  logic      [  LAYER_W-1:0] release_count;
+  logic                        decode_active;
+  logic                        release_window;
+  logic      [    LAYER_W-1:0] decode_commit;
+  logic      [     RING_W-1:0] release_count;
 
-  assign room          = (alloc_count != LAYER_W'(LAYER_MAX));
-  assign release_count = release_window ? decode_commit : '0;
+  assign room          = (alloc_count != RING_W'(RING_SLICES));
+  assign release_count = release_window ? RING_W'(decode_commit) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,10 +90,10 @@ module cq_window
       alloc_count  <= '0;
       loaded_count <= '0;
     end else begin
-      if (alloc) tail <= ring_add(tail, LAYER_W'(1));
-      if (release_window) head <= ring_add(head, decode_commit);
-      alloc_count  <= alloc_count + LAYER_W'(alloc) - release_count;
-      loaded_count <= loaded_count + LAYER_W'(loaded) - release_count;
+      if (alloc) tail <= ring_add(tail, RING_W'(1));
+      if (release_window) head <= ring_add(head, release_count);
+      alloc_count  <= alloc_count + RING_W'(alloc) - release_count;
+      loaded_count <= loaded_count + RING_W'(loaded) - release_count;
     end
   end
 
@@ -101,7 +101,7 @@ module cq_window
     if (alloc) slice_round[tail] <= alloc_round;
   end
 
-  for (genvar i = 0; i < LAYER_MAX; i++) begin : g_hole
+  for (genvar i = 0; i < RING_SLICES; i++) begin : g_hole
     assign slice_hole[i] = slice_round[i].flags[STATUS_HOLE];
   end
 
@@ -140,8 +140,8 @@ module cq_window
   // runs ahead of the decode, so the next window is usually formed by the
   // time the current one is released.
   scan_state_e                scan_state;
-  logic         [LAYER_W-1:0] scan_base;
-  logic         [LAYER_W-1:0] scan_index;
+  logic         [ RING_W-1:0] scan_base;
+  logic         [ RING_W-1:0] scan_index;
   logic         [LAYER_W-1:0] scan_count;
   logic         [EPOCH_W-1:0] scan_epoch;
   logic         [LAYER_W-1:0] scan_span;
@@ -150,8 +150,8 @@ module cq_window
   /* verilator lint_off UNUSEDSIGNAL */
   cq_round_t                  scan_slice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [LAYER_W-1:0] base_offset;
-  logic         [LAYER_W-1:0] pending;
+  logic         [ RING_W-1:0] base_offset;
+  logic         [ RING_W-1:0] pending;
   logic                       scan_present;
   logic                       next_epoch_waiting;
   logic                       form;
@@ -170,9 +170,9 @@ module cq_window
   logic                       dispatch;
 
   assign scan_slice         = slice_round[scan_index];
-  assign base_offset        = decode_active ? decode_commit : '0;
+  assign base_offset        = decode_active ? RING_W'(decode_commit) : '0;
   assign pending            = alloc_count - base_offset;
-  assign scan_present       = (scan_count < pending);
+  assign scan_present       = (RING_W'(scan_count) < pending);
 
   // A descriptor of a later epoch at the queue head also ends the epoch, but
   // only once the rounds of a hole run that is still expanding are in the ring.
@@ -222,14 +222,14 @@ module cq_window
             scan_state <= SCAN_FORMED;
           end else if (scan_present) begin
             scan_count <= scan_count + 1'b1;
-            scan_index <= ring_add(scan_index, LAYER_W'(1));
+            scan_index <= ring_add(scan_index, RING_W'(1));
           end
         end
         SCAN_FORMED: begin
           if (dispatch) begin
             scan_state <= SCAN_START;
-            scan_base  <= ring_add(scan_base, formed_commit);
-            scan_index <= ring_add(scan_base, formed_commit);
+            scan_base  <= ring_add(scan_base, RING_W'(formed_commit));
+            scan_index <= ring_add(scan_base, RING_W'(formed_commit));
             scan_count <= '0;
           end
         end
@@ -386,7 +386,7 @@ module cq_window
   logic                    commit_load;
   logic                    commit_sent;
   logic      [LAYER_W-1:0] commit_issued;
-  logic      [LAYER_W-1:0] commit_index;
+  logic      [ RING_W-1:0] commit_index;
 
   assign commit_load = decode_active && (commit_issued != decode_commit) &&
       (!commit_valid || commit_if.ready);
@@ -403,7 +403,7 @@ module cq_window
     end else if (commit_load) begin
       commit_valid  <= 1'b1;
       commit_issued <= commit_issued + 1'b1;
-      commit_index  <= ring_add(commit_index, LAYER_W'(1));
+      commit_index  <= ring_add(commit_index, RING_W'(1));
     end else if (commit_if.ready) begin
       commit_valid <= 1'b0;
     end
@@ -436,7 +436,7 @@ module cq_window
   logic       [GRAPHS-1:0]               stream_empty;
   logic       [GRAPHS-1:0]               stream_last;
   logic       [GRAPHS-1:0]               ring_read;
-  logic       [GRAPHS-1:0][ LAYER_W-1:0] ring_read_slice;
+  logic       [GRAPHS-1:0][  RING_W-1:0] ring_read_slice;
   logic       [GRAPHS-1:0][STAB_MAX-1:0] ring_data;
   logic       [GRAPHS-1:0]               ring_write;
   logic       [GRAPHS-1:0]               grow_ready;
@@ -461,7 +461,7 @@ module cq_window
   for (genvar g = 0; g < GRAPHS; g++) begin : g_graph
 
     cq_sram_2p #(
-        .WORDS(LAYER_MAX),
+        .WORDS(RING_SLICES),
         .WIDTH(STAB_MAX)
     ) u_ring (
         .clk              (clk),

@@ -19,17 +19,17 @@ module cq_window_load
     output logic                      free,
 
     // slice allocation at the ring tail
-    input  logic                    room,
-    input  logic      [LAYER_W-1:0] tail,
-    output logic                    alloc,
-    output cq_round_t               alloc_round,
-    output logic                    loaded,
-    output logic                    expanding,
+    input  logic                   room,
+    input  logic      [RING_W-1:0] tail,
+    output logic                   alloc,
+    output cq_round_t              alloc_round,
+    output logic                   loaded,
+    output logic                   expanding,
 
     // ring event writes, one word per graph and slice
     output logic                write_x,
     output logic                write_z,
-    output logic [ LAYER_W-1:0] write_slice,
+    output logic [  RING_W-1:0] write_slice,
     output logic [STAB_MAX-1:0] write_data
 );
 
@@ -51,7 +51,7 @@ module cq_window_load
   load_state_e                                         state;
   logic        [           POOL_W-1:0]                 copy_slot;
   logic        [       BEAT_IDX_W-1:0]                 copy_word;
-  logic        [          LAYER_W-1:0]                 copy_slice;
+  logic        [           RING_W-1:0]                 copy_slice;
   logic                                                copy_active;
 
   cq_round_t                                           hole_next;
@@ -60,7 +60,7 @@ module cq_window_load
 
   logic        [     SRAM_LATENCY-1:0]                 return_valid;
   logic        [     SRAM_LATENCY-1:0][BEAT_IDX_W-1:0] return_word;
-  logic        [     SRAM_LATENCY-1:0][   LAYER_W-1:0] return_slice;
+  logic        [     SRAM_LATENCY-1:0][    RING_W-1:0] return_slice;
   // Pool bits at and above STAB_MAX are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [STAB_BEATS*BEAT_W-1:0]                 staging;

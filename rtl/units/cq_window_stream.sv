@@ -11,18 +11,18 @@ module cq_window_stream
     input logic rst_n,
 
     // pass control, window fields stable while a pass runs
-    input  logic                 start,
-    input  logic [  LAYER_W-1:0] head,
-    input  logic [  LAYER_W-1:0] layers,
-    input  logic [  LAYER_W-1:0] loaded,
-    input  logic [LAYER_MAX-1:0] hole,
-    input  logic [ STAB_MAX-1:0] carry,
-    input  logic [ STAB_MAX-1:0] live,
-    output logic                 finished,
+    input  logic                   start,
+    input  logic [     RING_W-1:0] head,
+    input  logic [    LAYER_W-1:0] layers,
+    input  logic [     RING_W-1:0] loaded,
+    input  logic [RING_SLICES-1:0] hole,
+    input  logic [   STAB_MAX-1:0] carry,
+    input  logic [   STAB_MAX-1:0] live,
+    output logic                   finished,
 
     // ring read port
     output logic                read_enable,
-    output logic [ LAYER_W-1:0] read_slice,
+    output logic [  RING_W-1:0] read_slice,
     input  logic [STAB_MAX-1:0] read_data,
 
     // defect beats
@@ -80,13 +80,13 @@ module cq_window_stream
   logic                                         running;
   logic                                         closing;
   logic         [     LAYER_W-1:0]              issue_layer;
-  logic         [     LAYER_W-1:0]              issue_slice;
+  logic         [      RING_W-1:0]              issue_slice;
   logic                                         issue_done;
   logic         [ LayerCountW-1:0]              inflight;
   logic         [ LayerCountW-1:0]              layer_count;
   logic                                         issue;
   logic                                         read_enable_q;
-  logic         [     LAYER_W-1:0]              read_slice_q;
+  logic         [      RING_W-1:0]              read_slice_q;
   logic         [     LAYER_W-1:0]              read_layer_q;
 
   logic         [SRAM_LATENCY-1:0]              return_valid;
@@ -111,7 +111,7 @@ module cq_window_stream
   // A window is dispatched once its slices are allocated, so a layer whose
   // pool copy has not landed waits here, and with it the carry into layer 0.
   assign issue_done = (issue_layer == layers);
-  assign issue = running && !issue_done && (issue_layer < loaded)
+  assign issue = running && !issue_done && (RING_W'(issue_layer) < loaded)
       && ((inflight + layer_count) < LayerCountW'(LayerDepth));
   assign read_enable = read_enable_q;
   assign read_slice = read_slice_q;
@@ -125,7 +125,7 @@ module cq_window_stream
       issue_slice <= head;
     end else if (issue) begin
       issue_layer <= issue_layer + 1'b1;
-      issue_slice <= (issue_slice == LAYER_W'(LAYER_MAX - 1)) ? '0 : issue_slice + 1'b1;
+      issue_slice <= (issue_slice == RING_W'(RING_SLICES - 1)) ? '0 : issue_slice + 1'b1;
     end
   end
 
