@@ -118,6 +118,10 @@ its own unit only.
    * - ``cq_window_stream``
      - ``cq_window``
      - ascending defect stream of one graph
+   * - ``cq_window_queue``
+     - ``cq_window``
+     - window queue of two entries, dispatch per graph, commit order and
+       release
    * - ``cq_graph_query``
      - ``cq_graph``
      - one query pipeline of the decoding graph
@@ -790,6 +794,17 @@ layers and freeing its entry, when both graphs have finished peeling it.
 The ring then holds the ``2w`` slices of the oldest entry and the new
 slices of the next one, at most ``3*MAX_DISTANCE``. Dead stabilizers and
 positions absent at the distance are masked out of the stream.
+
+The entries are kept in ``cq_window_queue``, where the kind of a window is
+held as the closure flag and top of its geometry. ``cq_window_check``
+numbers the windows in the order they are formed. It asserts that each
+graph dispatches them in order and at most one window past the finishes of
+the other graph (``one_window_ahead``), that the commit rounds of a window
+start once and only after those of the older window have been sent
+(``commit_start_once``), and that a window is released only once both
+graphs have finished it and all its commit rounds were sent
+(``release_after_both``). Ring occupancy is counted from allocations and
+releases and never exceeds ``RING_SLICES`` (``ring_not_overfull``).
 
 A window holds its records until both graphs have peeled it, so a record
 still waits for the slower graph of its own window. The faster graph

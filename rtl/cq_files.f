@@ -58,5 +58,6 @@ rtl/units/cq_uf_side.sv
 rtl/units/cq_uf_walker.sv
 rtl/units/cq_window.sv
 rtl/units/cq_window_load.sv
+rtl/units/cq_window_queue.sv
 rtl/units/cq_window_stream.sv
 rtl/cq_top.sv

@@ -32,24 +32,36 @@ module cq_window_check
     input logic                    load_accept,
     input logic                    hole_alloc,
     input logic [HOLE_COUNT_W-1:0] hole_left,
-    input logic                    dispatch,
-    input logic                    decode_active,
-    input logic                    release_window,
-    input logic [     LAYER_W-1:0] decode_commit,
+
+    // window queue, entries in slots 0 and 1
+    input logic               push,
+    input logic               push_slot,
+    input logic [ RING_W-1:0] queued_commit,
+    input logic               release_window,
+    input logic               release_slot,
+    input logic [LAYER_W-1:0] release_commit,
+
+    // dispatch and finish, per graph
+    input logic [GRAPHS-1:0]              dispatch,
+    input logic [GRAPHS-1:0]              graph_finish,
+    input logic [GRAPHS-1:0]              graph_busy,
+    input logic [GRAPHS-1:0][LAYER_W-1:0] graph_layers,
 
     // RAM requests, pool and ring
-    input logic                            pool_read,
-    input logic                            pool_copying,
-    input logic [ GRAPHS-1:0]              ring_read,
-    input logic [ GRAPHS-1:0][ RING_W-1:0] ring_read_slice,
-    input logic [ GRAPHS-1:0][LAYER_W-1:0] ring_read_layer,
-    input logic [LAYER_W-1:0]              decode_layers,
+    input logic                           pool_read,
+    input logic                           pool_copying,
+    input logic [GRAPHS-1:0]              ring_read,
+    input logic [GRAPHS-1:0][ RING_W-1:0] ring_read_slice,
+    input logic [GRAPHS-1:0][LAYER_W-1:0] ring_read_layer,
 
     // commit rounds
-    input logic      commit_valid,
-    input logic      commit_ready,
-    input cq_round_t commit_round,
-    input logic      commit_last,
+    input logic                    commit_start,
+    input logic                    commit_slot,
+    input logic      [LAYER_W-1:0] commit_layers,
+    input logic                    commit_valid,
+    input logic                    commit_ready,
+    input cq_round_t               commit_round,
+    input logic                    commit_last,
 
     // defect streams, grow then peel per graph
     input logic         [2*GRAPHS-1:0] defect_valid,
@@ -118,7 +130,7 @@ module cq_window_check
     if (!rst_n) begin
       occupancy <= 0;
     end else begin
-      occupancy <= occupancy + (alloc ? 1 : 0) - (release_window ? int'(decode_commit) : 0);
+      occupancy <= occupancy + (alloc ? 1 : 0) - (release_window ? int'(release_commit) : 0);
     end
   end
 
@@ -135,20 +147,90 @@ module cq_window_check
   else $error("more slices loaded than allocated");
 
   window_fits_ring :
-  assert property (dispatch |-> formed_layers != '0 && formed_layers <= LAYER_W'(LAYER_MAX))
+  assert property (push |-> formed_layers != '0 && formed_layers <= LAYER_W'(LAYER_MAX))
   else $error("window of %0d layers", formed_layers);
 
   window_size_set :
-  assert property (dispatch |-> scan_span != '0)
+  assert property (push |-> scan_span != '0)
   else $error("bank window size is zero");
 
-  window_starts_at_head :
-  assert property (dispatch |-> scan_base == head)
-  else $error("window does not start at the ring head");
+  // The new window starts after the commit layers of the queued ones
+  window_follows_queue :
+  assert property (push |-> int'(scan_base) == (int'(head) + int'(queued_commit)) % RING_SLICES)
+  else $error("window starts at slice %0d, not after the queued windows", scan_base);
 
-  dispatch_when_idle :
-  assert property (dispatch |-> !decode_active)
-  else $error("decode dispatched while another runs");
+  // ===========================================================================
+  // Window queue
+  // ===========================================================================
+  // Windows are numbered in the order they are formed. Window k takes queue
+  // slot k mod 2, and the counts below give the next window of each event.
+  int pushes;
+  int releases;
+  int commit_starts;
+  int commit_ends;
+  int commit_rounds;
+  int dispatches    [GRAPHS];
+  int finishes      [GRAPHS];
+  int rounds_sent   [     2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushes        <= 0;
+      releases      <= 0;
+      commit_starts <= 0;
+      commit_ends   <= 0;
+      commit_rounds <= 0;
+      dispatches    <= '{default: 0};
+      finishes      <= '{default: 0};
+      rounds_sent   <= '{default: 0};
+    end else begin
+      if (push) pushes <= pushes + 1;
+      if (release_window) releases <= releases + 1;
+      if (commit_start) commit_starts <= commit_starts + 1;
+      if (commit_valid && commit_ready) begin
+        commit_rounds <= commit_last ? 0 : commit_rounds + 1;
+        if (commit_last) begin
+          commit_ends                <= commit_ends + 1;
+          rounds_sent[commit_ends%2] <= commit_rounds + 1;
+        end
+      end
+      for (int g = 0; g < GRAPHS; g++) begin
+        if (dispatch[g]) dispatches[g] <= dispatches[g] + 1;
+        if (graph_finish[g]) finishes[g] <= finishes[g] + 1;
+      end
+    end
+  end
+
+  push_into_free_slot :
+  assert property (push |-> pushes - releases < 2 && push_slot == pushes[0])
+  else $error("window %0d pushed into slot %0d of a full queue", pushes, push_slot);
+
+  release_oldest :
+  assert property (release_window |-> releases < pushes && release_slot == releases[0])
+  else $error("release of window %0d from slot %0d", releases, release_slot);
+
+  // Both graphs have finished the window, and its commit rounds were all sent
+  release_after_both :
+  assert property (release_window |->
+      finishes[GRAPH_X] > releases && finishes[GRAPH_Z] > releases && commit_ends > releases &&
+      rounds_sent[releases % 2] == int'(release_commit))
+  else
+    $error("window %0d released before both graphs finished it or its rounds were sent", releases);
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_order
+    dispatch_in_order :
+    assert property (dispatch[g] |-> !graph_busy[g] && dispatches[g] == finishes[g] &&
+        dispatches[g] < pushes)
+    else $error("graph %0d dispatched window %0d out of order", g, dispatches[g]);
+
+    one_window_ahead :
+    assert property (dispatch[g] |-> dispatches[g] <= finishes[1-g] + 1)
+    else $error("graph %0d runs %0d windows ahead", g, dispatches[g] - finishes[1-g]);
+
+    finish_after_dispatch :
+    assert property (graph_finish[g] |-> finishes[g] < dispatches[g])
+    else $error("graph %0d finished a window it never took", g);
+  end
 
   // ===========================================================================
   // Descriptors
@@ -201,15 +283,17 @@ module cq_window_check
   for (genvar g = 0; g < GRAPHS; g++) begin : g_ring
     ring_read_in_window :
     assert property (ring_read[g] |->
-        decode_active && ring_read_layer[g] < decode_layers &&
+        graph_busy[g] && ring_read_layer[g] < graph_layers[g] &&
         ring_read_slice[g] < RING_W'(RING_SLICES))
     else $error("ring read of layer %0d outside the window", ring_read_layer[g]);
 
     // Carries flip layer 0 on its read, so this also keeps a carry behind
-    // the copy of its slice
+    // the copy of its slice. The slice is counted from the ring head, which
+    // covers the window of the newer entry as well.
     ring_read_loaded :
-    assert property (ring_read[g] |-> RING_W'(ring_read_layer[g]) < loaded_count)
-    else $error("ring read of layer %0d before its slice was loaded", ring_read_layer[g]);
+    assert property (ring_read[g] |->
+        (int'(ring_read_slice[g]) - int'(head) + RING_SLICES) % RING_SLICES < int'(loaded_count))
+    else $error("ring read of slice %0d before it was loaded", ring_read_slice[g]);
   end
 
   // ===========================================================================
@@ -217,7 +301,6 @@ module cq_window_check
   // ===========================================================================
 
   logic               commit_fire;
-  logic [LAYER_W-1:0] commits_sent;
   logic               commit_seen;
   logic [ROUND_W-1:0] commit_last_round;
 
@@ -225,15 +308,10 @@ module cq_window_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commits_sent <= '0;
-      commit_seen  <= 1'b0;
-    end else begin
-      if (dispatch) commits_sent <= '0;
-      else if (commit_fire) commits_sent <= commits_sent + 1'b1;
-      if (commit_fire) begin
-        commit_seen       <= 1'b1;
-        commit_last_round <= commit_round.round;
-      end
+      commit_seen <= 1'b0;
+    end else if (commit_fire) begin
+      commit_seen       <= 1'b1;
+      commit_last_round <= commit_round.round;
     end
   end
 
@@ -245,16 +323,20 @@ module cq_window_check
   ))
   else $error("commit round changed while stalled");
 
-  commit_only_in_decode :
-  assert property (commit_valid |-> decode_active)
-  else $error("commit round outside a decode");
+  // The first dispatch of a window starts its rounds once the rounds of the
+  // older window are sent, and a window starts them once
+  commit_start_once :
+  assert property (commit_start |-> commit_starts == commit_ends &&
+      commit_slot == commit_starts[0] &&
+      (dispatches[GRAPH_X] > commit_starts || dispatches[GRAPH_Z] > commit_starts))
+  else $error("commit rounds of window %0d started out of turn", commit_starts);
 
-  one_commit_per_slice :
-  assert property (release_window |-> commits_sent == decode_commit)
-  else $error("%0d commits for %0d slices", commits_sent, decode_commit);
+  commit_only_in_window :
+  assert property (commit_valid |-> commit_ends < commit_starts)
+  else $error("commit round outside a started window");
 
   commit_last_on_final :
-  assert property (commit_fire |-> commit_last == (commits_sent + 1'b1 == decode_commit))
+  assert property (commit_fire |-> commit_last == (commit_rounds + 1 == int'(commit_layers)))
   else $error("commit last flag misplaced");
 
   commit_in_order :
@@ -304,13 +386,13 @@ module cq_window_check
     else $error("defect outside the window");
 
     done_in_decode :
-    assert property (defect_done[s] |-> decode_active)
+    assert property (defect_done[s] |-> graph_busy[s%GRAPHS])
     else $error("engine done outside a decode");
   end
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_graph
     carry_in_decode :
-    assert property (carry_valid[g] |-> decode_active)
+    assert property (carry_valid[g] |-> graph_busy[g])
     else $error("carry outside a decode");
 
     layer_fifo_room :
@@ -339,23 +421,31 @@ bind cq_window cq_window_check u_window_check (
     .head(head),
     .scan_base(scan_base),
     .scan_span(scan_span),
-    .formed_layers(formed_layers),
+    .formed_layers(formed_geometry.layers),
     .form(form),
-    .form_epoch(form && form_kind == WINDOW_EPOCH),
+    .form_epoch(form && form_epoch),
     .scan_index(scan_index),
     .load_accept(u_load.accept),
     .hole_alloc(u_load.hole_alloc),
     .hole_left(u_load.hole_left),
-    .dispatch(dispatch),
-    .decode_active(decode_active),
+    .push(push),
+    .push_slot(u_queue.push_index),
+    .queued_commit(queued_commit),
     .release_window(release_window),
-    .decode_commit(decode_commit),
+    .release_slot(u_queue.oldest),
+    .release_commit(release_commit),
+    .dispatch(dispatch),
+    .graph_finish(graph_finish),
+    .graph_busy(graph_busy),
+    .graph_layers({geometry[1].layers, geometry[0].layers}),
     .pool_read(desc_if.read_enable),
     .pool_copying(u_load.state == u_load.LOAD_COPY),
     .ring_read(ring_read),
     .ring_read_slice(ring_read_slice),
     .ring_read_layer({g_graph[1].u_stream.read_layer_q, g_graph[0].u_stream.read_layer_q}),
-    .decode_layers(decode_geometry.layers),
+    .commit_start(commit_start),
+    .commit_slot(u_queue.commit_entry),
+    .commit_layers(commit_layers),
     .commit_valid(commit_if.valid),
     .commit_ready(commit_if.ready),
     .commit_round(commit_if.round),

@@ -1,5 +1,5 @@
 // =============================================================================
-// cq_window.sv  Slice ring, window formation and decode dispatch
+// cq_window.sv  Slice ring, window formation and per-graph dispatch
 // =============================================================================
 
 module cq_window
@@ -21,12 +21,6 @@ module cq_window
   // ===========================================================================
   // Types and constants
   // ===========================================================================
-
-  typedef enum logic [1:0] {
-    WINDOW_NORMAL,
-    WINDOW_FINAL,
-    WINDOW_EPOCH
-  } window_kind_e;
 
   typedef enum logic [1:0] {
     SCAN_START,
@@ -75,13 +69,12 @@ module cq_window
   logic      [     RING_W-1:0] write_slice;
   logic      [   STAB_MAX-1:0] write_data;
 
-  logic                        decode_active;
   logic                        release_window;
-  logic      [    LAYER_W-1:0] decode_commit;
+  logic      [    LAYER_W-1:0] release_commit;
   logic      [     RING_W-1:0] release_count;
 
   assign room          = (alloc_count != RING_W'(RING_SLICES));
-  assign release_count = release_window ? RING_W'(decode_commit) : '0;
+  assign release_count = release_window ? RING_W'(release_commit) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,9 +129,9 @@ module cq_window
   // Window formation
   // ===========================================================================
 
-  // The scanner walks one slice a cycle from the first uncommitted slice and
-  // runs ahead of the decode, so the next window is usually formed by the
-  // time the current one is released.
+  // The scanner walks one slice a cycle from the slice after the commit
+  // layers of the newest queued window. It holds a formed window back while
+  // both queue entries are taken.
   scan_state_e                scan_state;
   logic         [ RING_W-1:0] scan_base;
   logic         [ RING_W-1:0] scan_index;
@@ -150,28 +143,26 @@ module cq_window
   /* verilator lint_off UNUSEDSIGNAL */
   cq_round_t                  scan_slice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ RING_W-1:0] base_offset;
+  logic         [ RING_W-1:0] queued_commit;
   logic         [ RING_W-1:0] pending;
   logic                       scan_present;
   logic                       next_epoch_waiting;
+  logic                       entry_free;
+  logic                       form_hit;
   logic                       form;
-  window_kind_e               form_kind;
+  logic                       advance;
+  logic                       form_normal;
+  logic                       form_epoch;
   logic         [LAYER_W-1:0] form_layers;
   logic                       form_closed;
   logic         [STAMP_W-1:0] form_stamp;
 
-  window_kind_e               formed_kind;
-  logic         [LAYER_W-1:0] formed_layers;
-  logic         [LAYER_W-1:0] formed_commit;
-  logic                       formed_closed;
+  logic                       push;
+  cq_geometry_t               formed_geometry;
   logic         [STAMP_W-1:0] formed_stamp;
-  logic                       formed_bank;
-  logic         [ DIST_W-1:0] formed_distance;
-  logic                       dispatch;
 
   assign scan_slice         = slice_round[scan_index];
-  assign base_offset        = decode_active ? RING_W'(decode_commit) : '0;
-  assign pending            = alloc_count - base_offset;
+  assign pending            = alloc_count - queued_commit;
   assign scan_present       = (RING_W'(scan_count) < pending);
 
   // A descriptor of a later epoch at the queue head also ends the epoch, but
@@ -179,32 +170,37 @@ module cq_window
   assign next_epoch_waiting = desc_if.valid && (desc_if.desc.epoch != scan_epoch) && !expanding;
 
   always_comb begin
-    form        = 1'b0;
-    form_kind   = WINDOW_NORMAL;
+    form_hit    = 1'b0;
+    form_normal = 1'b0;
+    form_epoch  = 1'b0;
     form_layers = scan_count + 1'b1;
     form_closed = !scan_slice.flags[STATUS_HOLE];
     form_stamp  = scan_slice.stamp;
     if (scan_state == SCAN_WALK) begin
       if (scan_present) begin
         if (scan_slice.epoch != scan_epoch) begin
-          form        = 1'b1;
-          form_kind   = WINDOW_EPOCH;
+          form_hit    = 1'b1;
+          form_epoch  = 1'b1;
           form_layers = scan_count;
           form_stamp  = scan_stamp;
         end else if (scan_slice.flags[STATUS_FINAL]) begin
-          form      = 1'b1;
-          form_kind = WINDOW_FINAL;
+          form_hit = 1'b1;
         end else if (form_layers == scan_span) begin
-          form = 1'b1;
+          form_hit    = 1'b1;
+          form_normal = 1'b1;
         end
       end else if (next_epoch_waiting) begin
-        form        = 1'b1;
-        form_kind   = WINDOW_EPOCH;
+        form_hit    = 1'b1;
+        form_epoch  = 1'b1;
         form_layers = scan_count;
         form_stamp  = scan_stamp;
       end
     end
   end
+
+  assign form    = form_hit && entry_free;
+  assign advance = (scan_state == SCAN_WALK) && !form_hit && scan_present;
+  assign push    = (scan_state == SCAN_FORMED);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,18 +216,16 @@ module cq_window
         SCAN_WALK: begin
           if (form) begin
             scan_state <= SCAN_FORMED;
-          end else if (scan_present) begin
+          end else if (advance) begin
             scan_count <= scan_count + 1'b1;
             scan_index <= ring_add(scan_index, RING_W'(1));
           end
         end
         SCAN_FORMED: begin
-          if (dispatch) begin
-            scan_state <= SCAN_START;
-            scan_base  <= ring_add(scan_base, RING_W'(formed_commit));
-            scan_index <= ring_add(scan_base, RING_W'(formed_commit));
-            scan_count <= '0;
-          end
+          scan_state <= SCAN_START;
+          scan_base  <= ring_add(scan_base, RING_W'(formed_geometry.commit_layers));
+          scan_index <= ring_add(scan_base, RING_W'(formed_geometry.commit_layers));
+          scan_count <= '0;
         end
         default: scan_state <= SCAN_START;
       endcase
@@ -240,88 +234,115 @@ module cq_window
 
   always_ff @(posedge clk) begin
     if (scan_state == SCAN_START) begin
-      scan_epoch      <= scan_slice.epoch;
-      scan_span       <= LAYER_W'(bank_if.bank[scan_slice.bank].window) << 1;
-      formed_bank     <= scan_slice.bank;
-      formed_distance <= scan_slice.distance;
+      scan_epoch               <= scan_slice.epoch;
+      scan_span                <= LAYER_W'(bank_if.bank[scan_slice.bank].window) << 1;
+      formed_geometry.bank     <= scan_slice.bank;
+      formed_geometry.distance <= scan_slice.distance;
     end
-    if (scan_state == SCAN_WALK && scan_present) scan_stamp <= scan_slice.stamp;
+    if (advance) scan_stamp <= scan_slice.stamp;
     if (form) begin
-      formed_kind   <= form_kind;
-      formed_layers <= form_layers;
-      formed_commit <= (form_kind == WINDOW_NORMAL) ? (scan_span >> 1) : form_layers;
-      formed_closed <= form_closed;
-      formed_stamp  <= form_stamp;
+      formed_geometry.layers        <= form_layers;
+      formed_geometry.commit_layers <= form_normal ? (scan_span >> 1) : form_layers;
+      formed_geometry.closure       <= !form_normal;
+      if (form_normal) formed_geometry.top <= TOP_OPEN_DISCARD;
+      else if (form_epoch) formed_geometry.top <= TOP_OPEN_CARRY;
+      else formed_geometry.top <= form_closed ? TOP_CLOSED : TOP_OPEN_DISCARD;
+      formed_stamp <= form_stamp;
     end
   end
 
   // ===========================================================================
-  // Dispatch
+  // Window queue
   // ===========================================================================
 
-  window_kind_e                             decode_kind;
-  cq_geometry_t                             decode_geometry;
-  logic                                     decode_start;
-  logic         [STAMP_W-1:0]               decode_stamp;
-  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_apply;
-  logic         [ GRAPHS-1:0][STAB_MAX-1:0] live;
-  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_next;
-  logic         [ GRAPHS-1:0][STAB_MAX-1:0] carry_held;
-  logic                                     carry_masked;
-  pass_state_e  [ GRAPHS-1:0]               pass_state;
+  pass_state_e  [ GRAPHS-1:0]             pass_state;
+  logic         [ GRAPHS-1:0]             graph_idle;
+  logic         [ GRAPHS-1:0]             graph_finish;
+  logic         [ GRAPHS-1:0]             dispatch;
+  cq_geometry_t [ GRAPHS-1:0]             dispatch_geometry;
+  logic         [ GRAPHS-1:0][RING_W-1:0] dispatch_first;
+  logic         [ GRAPHS-1:0]             graph_commit_sent;
+  logic         [ GRAPHS-1:0][RING_W-1:0] graph_offset;
 
-  assign dispatch = (scan_state == SCAN_FORMED) && !decode_active;
-  assign release_window = decode_active && (pass_state[GRAPH_X] == PASS_FINISHED) &&
-      (pass_state[GRAPH_Z] == PASS_FINISHED);
+  logic                                   commit_start;
+  logic                                   commit_busy;
+  logic         [ RING_W-1:0]             commit_first;
+  logic         [LAYER_W-1:0]             commit_layers;
+  logic                                   commit_closure;
+  logic         [STAMP_W-1:0]             commit_stamp;
+  logic                                   commit_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      decode_active <= 1'b0;
-      decode_start  <= 1'b0;
-    end else begin
-      decode_start <= dispatch;
-      if (dispatch) decode_active <= 1'b1;
-      else if (release_window) decode_active <= 1'b0;
-    end
-  end
+  cq_window_queue u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_free       (entry_free),
+      .queued_commit    (queued_commit),
+      .push             (push),
+      .push_geometry    (formed_geometry),
+      .push_stamp       (formed_stamp),
+      .push_first       (scan_base),
+      .graph_idle       (graph_idle),
+      .graph_finish     (graph_finish),
+      .dispatch         (dispatch),
+      .dispatch_geometry(dispatch_geometry),
+      .dispatch_first   (dispatch_first),
+      .graph_commit_sent(graph_commit_sent),
+      .graph_offset     (graph_offset),
+      .release_window   (release_window),
+      .release_commit   (release_commit),
+      .commit_start     (commit_start),
+      .commit_busy      (commit_busy),
+      .commit_first     (commit_first),
+      .commit_layers    (commit_layers),
+      .commit_closure   (commit_closure),
+      .commit_stamp     (commit_stamp),
+      .commit_done      (commit_done)
+  );
 
-  always_ff @(posedge clk) begin
-    if (dispatch) begin
-      decode_kind                   <= formed_kind;
-      decode_commit                 <= formed_commit;
-      decode_stamp                  <= formed_stamp;
-      decode_geometry.bank          <= formed_bank;
-      decode_geometry.distance      <= formed_distance;
-      decode_geometry.layers        <= formed_layers;
-      decode_geometry.commit_layers <= formed_commit;
-      decode_geometry.closure       <= (formed_kind != WINDOW_NORMAL);
-      unique case (formed_kind)
-        WINDOW_FINAL: decode_geometry.top <= formed_closed ? TOP_CLOSED : TOP_OPEN_DISCARD;
-        WINDOW_EPOCH: decode_geometry.top <= TOP_OPEN_CARRY;
-        default:      decode_geometry.top <= TOP_OPEN_DISCARD;
-      endcase
-    end
-  end
+  // ===========================================================================
+  // Dispatch, per graph
+  // ===========================================================================
 
-  // Masks of the decode, taken from the bank of its first slice
-  logic [GRAPHS-1:0][STAB_MAX-1:0] present;
+  cq_geometry_t [GRAPHS-1:0]               geometry;
+  logic         [GRAPHS-1:0][  RING_W-1:0] first_slice;
+  logic         [GRAPHS-1:0]               grow_start;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] present;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] live;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] carry_apply;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] carry_next;
+  logic         [GRAPHS-1:0][STAB_MAX-1:0] carry_held;
+  logic         [GRAPHS-1:0]               carry_masked;
 
+  // Positions absent at the distance of the window each graph takes next
   for (genvar p = 0; p < STAB_MAX; p++) begin : g_present
     assign present[GRAPH_X][p] = stab_present(
-        GRAPH_X, formed_distance, X_ROW_OF_POS[p], X_K_OF_POS[p]
+        GRAPH_X, dispatch_geometry[GRAPH_X].distance, X_ROW_OF_POS[p], X_K_OF_POS[p]
     );
     assign present[GRAPH_Z][p] = stab_present(
-        GRAPH_Z, formed_distance, Z_ROW_OF_POS[p], Z_K_OF_POS[p]
+        GRAPH_Z, dispatch_geometry[GRAPH_Z].distance, Z_ROW_OF_POS[p], Z_K_OF_POS[p]
     );
   end
 
-  for (genvar g = 0; g < GRAPHS; g++) begin : g_mask
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_dispatch
     always_ff @(posedge clk) begin
-      if (dispatch) begin
-        live[g] <= ~bank_if.bank[formed_bank].dead_stab[g] & present[g];
-        if (carry_masked)
-          carry_apply[g] <= carry_held[g] & bank_if.bank[formed_bank].valid_activation[g];
-        else carry_apply[g] <= carry_held[g];
+      if (!rst_n) begin
+        grow_start[g] <= 1'b0;
+      end else begin
+        grow_start[g] <= dispatch[g];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dispatch[g]) begin
+        geometry[g]    <= dispatch_geometry[g];
+        first_slice[g] <= dispatch_first[g];
+        live[g]        <= ~bank_if.bank[dispatch_geometry[g].bank].dead_stab[g] & present[g];
+        if (carry_masked[g]) begin
+          carry_apply[g] <= carry_held[g] &
+              bank_if.bank[dispatch_geometry[g].bank].valid_activation[g];
+        end else begin
+          carry_apply[g] <= carry_held[g];
+        end
       end
     end
   end
@@ -332,47 +353,44 @@ module cq_window
 
   logic [GRAPHS-1:0]            carry_valid;
   logic [GRAPHS-1:0][POS_W-1:0] carry_pos;
+  logic [GRAPHS-1:0]            graph_busy;
 
   assign carry_valid[GRAPH_X] = carry_x_if.valid;
   assign carry_valid[GRAPH_Z] = carry_z_if.valid;
   assign carry_pos[GRAPH_X]   = carry_x_if.pos;
   assign carry_pos[GRAPH_Z]   = carry_z_if.pos;
-  assign carry_x_if.ready     = decode_active;
-  assign carry_z_if.ready     = decode_active;
+  assign carry_x_if.ready     = graph_busy[GRAPH_X];
+  assign carry_z_if.ready     = graph_busy[GRAPH_Z];
 
+  // An epoch closure keeps its carries unmasked until the graph takes its
+  // next window, because only then is the bank of the new epoch at hand.
   for (genvar g = 0; g < GRAPHS; g++) begin : g_carry
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         carry_next[g] <= '0;
-      end else if (dispatch) begin
+      end else if (dispatch[g]) begin
         carry_next[g] <= '0;
-      end else if (decode_active && carry_valid[g]) begin
+      end else if (graph_busy[g] && carry_valid[g]) begin
         carry_next[g] <= carry_next[g] ^ (STAB_MAX'(1) << carry_pos[g]);
       end
     end
-  end
 
-  // An epoch closure keeps its carries unmasked until the next window starts,
-  // because only then is the bank of the new epoch's first slice at hand.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      carry_held   <= '0;
-      carry_masked <= 1'b0;
-    end else if (release_window) begin
-      unique case (decode_kind)
-        WINDOW_FINAL: begin
-          carry_held   <= '0;
-          carry_masked <= 1'b0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        carry_held[g]   <= '0;
+        carry_masked[g] <= 1'b0;
+      end else if (graph_finish[g]) begin
+        if (!geometry[g].closure) begin
+          carry_held[g]   <= carry_next[g];
+          carry_masked[g] <= 1'b0;
+        end else if (geometry[g].top == TOP_OPEN_CARRY) begin
+          carry_held[g]   <= carry_next[g];
+          carry_masked[g] <= 1'b1;
+        end else begin
+          carry_held[g]   <= '0;
+          carry_masked[g] <= 1'b0;
         end
-        WINDOW_EPOCH: begin
-          carry_held   <= carry_next;
-          carry_masked <= 1'b1;
-        end
-        default: begin
-          carry_held   <= carry_next;
-          carry_masked <= 1'b0;
-        end
-      endcase
+      end
     end
   end
 
@@ -384,22 +402,21 @@ module cq_window
   cq_round_t               commit_round;
   logic                    commit_last;
   logic                    commit_load;
-  logic                    commit_sent;
   logic      [LAYER_W-1:0] commit_issued;
   logic      [ RING_W-1:0] commit_index;
 
-  assign commit_load = decode_active && (commit_issued != decode_commit) &&
+  assign commit_load = commit_busy && (commit_issued != commit_layers) &&
       (!commit_valid || commit_if.ready);
-  assign commit_sent = decode_active && (commit_issued == decode_commit) && !commit_valid;
+  assign commit_done = commit_valid && commit_if.ready && commit_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid  <= 1'b0;
       commit_issued <= '0;
       commit_index  <= '0;
-    end else if (dispatch) begin
+    end else if (commit_start) begin
       commit_issued <= '0;
-      commit_index  <= scan_base;
+      commit_index  <= commit_first;
     end else if (commit_load) begin
       commit_valid  <= 1'b1;
       commit_issued <= commit_issued + 1'b1;
@@ -412,9 +429,9 @@ module cq_window
   always_ff @(posedge clk) begin
     if (commit_load) begin
       commit_round       <= slice_round[commit_index];
-      commit_round.stamp <= decode_stamp;
-      commit_last        <= (commit_issued + 1'b1 == decode_commit);
-      if (decode_geometry.closure) begin
+      commit_round.stamp <= commit_stamp;
+      commit_last        <= (commit_issued + 1'b1 == commit_layers);
+      if (commit_closure) begin
         commit_round.flags <= slice_round[commit_index].flags | ClosureFlag;
       end
     end
@@ -435,6 +452,7 @@ module cq_window
   cq_vertex_t [GRAPHS-1:0]               stream_vertex;
   logic       [GRAPHS-1:0]               stream_empty;
   logic       [GRAPHS-1:0]               stream_last;
+  logic       [GRAPHS-1:0][  RING_W-1:0] stream_loaded;
   logic       [GRAPHS-1:0]               ring_read;
   logic       [GRAPHS-1:0][  RING_W-1:0] ring_read_slice;
   logic       [GRAPHS-1:0][STAB_MAX-1:0] ring_data;
@@ -475,15 +493,19 @@ module cq_window
         .write_data       (write_data)
     );
 
+    // The window of the newer entry starts after the commit layers of the
+    // older one, so its loaded count is taken past them
+    assign stream_loaded[g] = loaded_count - graph_offset[g];
+
     cq_window_stream #(
         .GRAPH(cq_graph_e'(g))
     ) u_stream (
         .clk        (clk),
         .rst_n      (rst_n),
         .start      (stream_start[g]),
-        .head       (head),
-        .layers     (decode_geometry.layers),
-        .loaded     (loaded_count),
+        .head       (first_slice[g]),
+        .layers     (geometry[g].layers),
+        .loaded     (stream_loaded[g]),
         .hole       (slice_hole),
         .carry      (carry_apply[g]),
         .live       (live[g]),
@@ -498,12 +520,15 @@ module cq_window
         .out_last   (stream_last[g])
     );
 
-    // Growth of a graph runs while its commit rounds are still being sent.
-    // Peeling waits for the last commit, so cq_frame holds a buffer for the
-    // decode before the first toggle.
-    assign stream_start[g] = ((pass_state[g] == PASS_IDLE) && decode_start) ||
-        ((pass_state[g] == PASS_GROW_WAIT) && grow_done_seen[g] && commit_sent);
+    // Growth runs while the commit rounds of the window are still being
+    // sent. Peeling waits for the last of them, so cq_frame holds a buffer
+    // for the window before the first toggle.
+    assign stream_start[g] = grow_start[g] ||
+        ((pass_state[g] == PASS_GROW_WAIT) && grow_done_seen[g] && graph_commit_sent[g]);
     assign stream_ready[g] = (pass_state[g] == PASS_GROW) ? grow_ready[g] : peel_ready[g];
+    assign graph_idle[g] = (pass_state[g] == PASS_IDLE);
+    assign graph_finish[g] = (pass_state[g] == PASS_FINISHED);
+    assign graph_busy[g] = (pass_state[g] != PASS_IDLE);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -511,18 +536,18 @@ module cq_window
         grow_done_seen[g] <= 1'b0;
         peel_done_seen[g] <= 1'b0;
       end else begin
-        if (dispatch) grow_done_seen[g] <= 1'b0;
+        if (dispatch[g]) grow_done_seen[g] <= 1'b0;
         else if (grow_done[g]) grow_done_seen[g] <= 1'b1;
-        if (dispatch) peel_done_seen[g] <= 1'b0;
+        if (dispatch[g]) peel_done_seen[g] <= 1'b0;
         else if (peel_done[g]) peel_done_seen[g] <= 1'b1;
 
         unique case (pass_state[g])
-          PASS_IDLE:      if (decode_start) pass_state[g] <= PASS_GROW;
+          PASS_IDLE:      if (dispatch[g]) pass_state[g] <= PASS_GROW;
           PASS_GROW:      if (stream_finished[g]) pass_state[g] <= PASS_GROW_WAIT;
           PASS_GROW_WAIT: if (stream_start[g]) pass_state[g] <= PASS_PEEL;
           PASS_PEEL:      if (stream_finished[g]) pass_state[g] <= PASS_PEEL_WAIT;
           PASS_PEEL_WAIT: if (peel_done_seen[g]) pass_state[g] <= PASS_FINISHED;
-          PASS_FINISHED:  if (release_window) pass_state[g] <= PASS_IDLE;
+          PASS_FINISHED:  pass_state[g] <= PASS_IDLE;
           default:        pass_state[g] <= PASS_IDLE;
         endcase
       end
@@ -534,25 +559,25 @@ module cq_window
   // ===========================================================================
 
   assign grow_x_if.valid    = (pass_state[GRAPH_X] == PASS_GROW) && stream_valid[GRAPH_X];
-  assign grow_x_if.geometry = decode_geometry;
+  assign grow_x_if.geometry = geometry[GRAPH_X];
   assign grow_x_if.vertex   = stream_vertex[GRAPH_X];
   assign grow_x_if.empty    = stream_empty[GRAPH_X];
   assign grow_x_if.last     = stream_last[GRAPH_X];
 
   assign grow_z_if.valid    = (pass_state[GRAPH_Z] == PASS_GROW) && stream_valid[GRAPH_Z];
-  assign grow_z_if.geometry = decode_geometry;
+  assign grow_z_if.geometry = geometry[GRAPH_Z];
   assign grow_z_if.vertex   = stream_vertex[GRAPH_Z];
   assign grow_z_if.empty    = stream_empty[GRAPH_Z];
   assign grow_z_if.last     = stream_last[GRAPH_Z];
 
   assign peel_x_if.valid    = (pass_state[GRAPH_X] == PASS_PEEL) && stream_valid[GRAPH_X];
-  assign peel_x_if.geometry = decode_geometry;
+  assign peel_x_if.geometry = geometry[GRAPH_X];
   assign peel_x_if.vertex   = stream_vertex[GRAPH_X];
   assign peel_x_if.empty    = stream_empty[GRAPH_X];
   assign peel_x_if.last     = stream_last[GRAPH_X];
 
   assign peel_z_if.valid    = (pass_state[GRAPH_Z] == PASS_PEEL) && stream_valid[GRAPH_Z];
-  assign peel_z_if.geometry = decode_geometry;
+  assign peel_z_if.geometry = geometry[GRAPH_Z];
   assign peel_z_if.vertex   = stream_vertex[GRAPH_Z];
   assign peel_z_if.empty    = stream_empty[GRAPH_Z];
   assign peel_z_if.last     = stream_last[GRAPH_Z];
