@@ -185,6 +185,9 @@ its own unit only.
    * - ``cq_frame_store``
      - ``cq_frame``
      - record buffer RAM with bit toggle and read-and-clear
+   * - ``cq_frame_release``
+     - ``cq_frame``
+     - peel pointers, release counts and buffer life cycle
 
 The shared blocks are ``cq_sram_2p`` (two-port RAM wrapper), ``cq_fifo``
 (FIFO in flops) and the packages ``cq_pkg``, ``cq_sram_pkg``,
@@ -1971,6 +1974,40 @@ before its peel pointer reaches the buffer, follows the delayed
 and takes the whole buffer once the delayed ``done`` of its graph has
 closed it. The release limit of a buffer is the smaller of the two
 counts.
+
+The peel pointers, the release counts and the life cycle of the buffers
+are placed in ``cq_frame_release``. A pointer holds a decode number of two
+bits, and its buffer is the low bit. From the ``done`` of a graph until
+its pointer moves, the frame also holds the toggles of that graph, because
+they already belong to the next decode. The checks of ``cq_frame_check``
+on the pointers and the release are listed below.
+
+.. list-table:: Peel pointer and release checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``pointer_behind_fill``
+     - a pointer is at most ``FRAME_BUFFERS`` decodes behind the decode
+       being filled and never passes it
+   * - ``pointer_moves_on_filled``
+     - a delayed ``done`` comes only while the pointer is on a filled decode
+   * - ``peel_after_commit``
+     - no toggle, ``done`` or nonzero ``final_layers`` while the pointer is
+       on a decode whose commit rounds have not all arrived
+   * - ``toggle_to_pointer``
+     - a toggle is taken only for the filled buffer of its pointer
+   * - ``toggle_buffer_carried``
+     - the toggle reaches stage C with the buffer of its pointer
+   * - ``toggle_to_open_buffer``
+     - a toggle at stage C goes to an active, filled and incomplete buffer
+   * - ``release_within_count``
+     - the release limit of a buffer never exceeds the count of either frame
+   * - ``head_within_count``
+     - a record head is loaded only below the count of both frames
+   * - ``release_rises``
+     - the release limit never falls while its buffer stays active
 
 ``cq_frame_store`` serves the toggles and the beat reads on one port
 pipeline. A toggle takes the port ahead of a read, and a beat read waits for

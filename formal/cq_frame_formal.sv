@@ -25,6 +25,9 @@ module cq_frame_formal
 );
 
   localparam int CountW = 5;
+  localparam int DecodeW = $clog2(FRAME_BUFFERS) + 1;
+  localparam int ReleaseDelay = 6;
+  localparam int WaitW = $clog2(ReleaseDelay + 1);
 
   // ===========================================================================
   // Reset
@@ -86,17 +89,27 @@ module cq_frame_formal
   cq_round_t               commit_round_previous;
   logic                    commit_last_previous;
   logic      [LAYER_W-1:0] group_count;
-  logic      [LAYER_W-1:0] decode_count;
+
+  // Decode n fills buffer n mod 2, and decode_layers keeps the commit
+  // layers of the decode last filled in each buffer
+  logic      [DecodeW-1:0]                    filled_decodes;
+  logic      [FRAME_BUFFERS-1:0][LAYER_W-1:0] decode_layers;
 
   assign commit_fire = commit_valid && commit_if.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_held <= 1'b0;
-      group_count <= '0;
+      commit_held    <= 1'b0;
+      group_count    <= '0;
+      filled_decodes <= '0;
+      decode_layers  <= '0;
     end else begin
       commit_held <= commit_valid && !commit_if.ready;
       if (commit_fire) group_count <= commit_last ? '0 : group_count + 1'b1;
+      if (commit_fire && commit_last) begin
+        filled_decodes                   <= filled_decodes + 1'b1;
+        decode_layers[filled_decodes[0]] <= group_count + 1'b1;
+      end
     end
     commit_round_previous <= commit_round;
     commit_last_previous  <= commit_last;
@@ -120,11 +133,18 @@ module cq_frame_formal
   // Engines
   // ===========================================================================
 
-  // Each engine peels the decode whose last commit round was taken. Its final
-  // count only rises, stays within the commit layers and reaches them at done.
-  // Toggles use rows and columns below 3, which exist at every distance,
-  // because their position never reaches the record order.
-  logic [GRAPHS-1:0]              engine_busy;
+  // Each engine peels the filled decodes in order, on its own, so one may
+  // finish a decode and start the next while the other still works on the
+  // older one. Its final count only rises, stays within the commit layers
+  // and equals them at done. After done it stays idle for the release delay,
+  // because a peel starts the markers of its next window only after a new
+  // peel stream and its first trees. Toggles use rows and columns below 3,
+  // which exist at every distance, because their position never reaches the
+  // record order.
+  logic [GRAPHS-1:0][DecodeW-1:0] engine_decode;
+  logic [GRAPHS-1:0][  WaitW-1:0] engine_wait;
+  logic [GRAPHS-1:0]              engine_ready;
+  logic [GRAPHS-1:0][LAYER_W-1:0] engine_layers;
   logic [GRAPHS-1:0][LAYER_W-1:0] final_previous;
   logic [GRAPHS-1:0]              toggle_held;
   logic [GRAPHS-1:0][LAYER_W-1:0] toggle_layer_previous;
@@ -135,18 +155,24 @@ module cq_frame_formal
   assign toggle_ready[GRAPH_X] = zframe_if.ready;
   assign toggle_ready[GRAPH_Z] = xframe_if.ready;
 
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_ready
+    assign engine_ready[g]  = engine_decode[g] != filled_decodes && engine_wait[g] == '0;
+    assign engine_layers[g] = decode_layers[engine_decode[g][0]];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_busy  <= '0;
-      decode_count <= '0;
-      toggle_held  <= '0;
+      engine_decode <= '0;
+      engine_wait   <= '0;
+      toggle_held   <= '0;
     end else begin
-      if (commit_fire && commit_last) begin
-        engine_busy  <= '1;
-        decode_count <= group_count + 1'b1;
-      end
       for (int g = 0; g < GRAPHS; g++) begin
-        if (done[g]) engine_busy[g] <= 1'b0;
+        if (done[g]) begin
+          engine_decode[g] <= engine_decode[g] + 1'b1;
+          engine_wait[g]   <= WaitW'(ReleaseDelay);
+        end else if (engine_wait[g] != '0) begin
+          engine_wait[g] <= engine_wait[g] - 1'b1;
+        end
         toggle_held[g] <= toggle_valid[g] && !toggle_ready[g];
       end
     end
@@ -159,23 +185,19 @@ module cq_frame_formal
   for (genvar g = 0; g < GRAPHS; g++) begin : g_engine
     always_comb begin
       if (rst_n) begin
-        if (!engine_busy[g]) begin
+        if (!engine_ready[g]) begin
           assume (final_layers[g] == '0 && !done[g] && !toggle_valid[g]);
         end else begin
-          assume (final_layers[g] <= decode_count);
-          if (!done[g]) assume (final_layers[g] >= final_previous[g]);
+          assume (final_layers[g] <= engine_layers[g] && final_layers[g] >= final_previous[g]);
         end
-        if (done[g]) begin
-          assume ((final_layers[g] == decode_count || final_previous[g] == decode_count)
-                  && !toggle_valid[g]);
-        end
+        if (done[g]) assume (final_layers[g] == engine_layers[g] && !toggle_valid[g]);
         if (toggle_held[g]) begin
           assume (toggle_valid[g] && toggle_layer[g] == toggle_layer_previous[g]
                   && toggle_row[g] == toggle_row_previous[g]
                   && toggle_col[g] == toggle_col_previous[g]);
         end
         if (toggle_valid[g]) begin
-          assume (toggle_layer[g] < decode_count && toggle_layer[g] >= final_layers[g]
+          assume (toggle_layer[g] < engine_layers[g] && toggle_layer[g] >= final_layers[g]
                   && toggle_row[g] < ROW_W'(MIN_DISTANCE) && toggle_col[g] < COL_W'(MIN_DISTANCE));
         end
       end
@@ -276,7 +298,7 @@ module cq_frame_formal
   logic [      LAYER_W-1:0]              head_slot;
   logic                                  head_valid;
   logic                                  fill_buffer;
-  logic                                  decode_buffer;
+  logic                                  newest_buffer;
   logic                                  fill_open;
   logic [FRAME_BUFFERS-1:0]              active;
   logic [FRAME_BUFFERS-1:0]              filled;
@@ -293,8 +315,8 @@ module cq_frame_formal
   assign head_slot     = u_frame.head_slot;
   assign head_valid    = u_frame.head_valid;
   assign fill_buffer   = u_frame.fill_buffer;
-  assign decode_buffer = u_frame.decode_buffer;
   assign fill_open     = u_frame.fill_open;
+  assign newest_buffer = fill_open ? fill_buffer : !fill_buffer;
   assign active        = u_frame.buffer_active;
   assign filled        = u_frame.buffer_filled;
   assign complete      = u_frame.buffer_complete;
@@ -348,64 +370,103 @@ module cq_frame_formal
   inv_buffer_order :
   assert property (@(posedge clk)
       !rst_n || !waiting[other_buffer]
-      || (waiting[head_buffer] && filled[head_buffer] && decode_buffer == other_buffer));
+      || (waiting[head_buffer] && filled[head_buffer] && newest_buffer == other_buffer));
 
   inv_fill :
   assert property (@(posedge clk)
-      !rst_n || (fill_open ? fill_buffer == decode_buffer
-                           : (fill_buffer != decode_buffer || active == '0))
-      && (!active[decode_buffer] || filled[decode_buffer] || fill_open));
+      !rst_n || !active[newest_buffer] || filled[newest_buffer] || fill_open);
 
   inv_older :
-  assert property (@(posedge clk)
-      !rst_n || !active[!decode_buffer] || (filled[!decode_buffer] && complete[!decode_buffer]));
-
-  inv_release_reset :
-  assert property (@(posedge clk)
-      !rst_n || !fill_open || (u_frame.done_seen == '0 && u_frame.final_count == '0));
+  assert property (@(posedge clk) !rst_n || !active[!newest_buffer] || filled[!newest_buffer]);
 
   inv_group :
   assert property (@(posedge clk)
       !rst_n || (group_count == (fill_open ? count[fill_buffer] : '0)
                  && group_count < LAYER_W'(GROUP_MAX)));
 
+  inv_decodes :
+  assert property (@(posedge clk) !rst_n || u_frame.u_release.fill_decode == filled_decodes);
+
+  // Decodes are placed by their distance from the decode being filled, 0 for
+  // the filling buffer, 1 for the newest filled one and 2 for the one before
+  logic [FRAME_BUFFERS-1:0][1:0] buffer_age;
+
   for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer_invariant
+    assign buffer_age[b] = (b == int'(fill_buffer)) ? (fill_open ? 2'd0 : 2'd2) : 2'd1;
+
     inv_count :
     assert property (@(posedge clk)
         !rst_n || (count[b] <= LAYER_W'(GROUP_MAX) && (!active[b] || count[b] != '0)));
 
+    inv_layers :
+    assert property (@(posedge clk)
+        !rst_n || !active[b] || !filled[b] || decode_layers[b] == count[b]);
+
     inv_release :
     assert property (@(posedge clk) !rst_n || u_frame.release_limit[b] <= count[b]);
+
+    inv_complete :
+    assert property (@(posedge clk)
+        !rst_n || complete[b] == (u_frame.u_release.frame_closed[0][b]
+                                  && u_frame.u_release.frame_closed[1][b]));
   end
 
-  // The frame index of the release state is the graph index flipped
+  // The frame index of the release state is the graph index flipped. The
+  // pointer of a frame trails its engine by the done in the release delay.
   for (genvar g = 0; g < GRAPHS; g++) begin : g_engine_invariant
     localparam int Frame = GRAPHS - 1 - g;
 
-    inv_final :
-    assert property (@(posedge clk) !rst_n || u_frame.final_count[Frame] <= count[decode_buffer]);
+    logic [DecodeW-1:0] pointer;
+    logic [        1:0] pointer_age;
+    logic               pointer_buffer;
 
-    inv_busy :
+    assign pointer        = u_frame.u_release.peel_decode[Frame];
+    assign pointer_age    = 2'(filled_decodes - pointer);
+    assign pointer_buffer = pointer[0];
+
+    inv_pointer :
     assert property (@(posedge clk)
-        !rst_n || !engine_busy[g]
-        || (active[decode_buffer] && filled[decode_buffer] && !complete[decode_buffer]
-            && decode_count == count[decode_buffer] && !u_frame.done_seen[Frame]));
+        !rst_n || (engine_decode[g] == pointer + DecodeW'(engine_wait[g] != '0)
+                   && pointer_age <= 2'd2 && engine_wait[g] <= WaitW'(ReleaseDelay)
+                   && (pointer_age == '0
+                       || (active[pointer_buffer] && filled[pointer_buffer]
+                           && buffer_age[pointer_buffer] == pointer_age))
+                   && (engine_wait[g] == '0 || pointer_age != '0)));
 
-    // A done in the six-cycle release delay belongs to the decode in progress
-    logic done_in_flight;
+    for (genvar k = 0; k < ReleaseDelay; k++) begin : g_delay
+      inv_done_delay :
+      assert property (@(posedge clk)
+          !rst_n || u_frame.u_release.done_delay[k][Frame]
+                    == (engine_wait[g] == WaitW'(ReleaseDelay - k)));
 
-    always_comb begin
-      done_in_flight = 1'b0;
-      for (int k = 0; k < 6; k++) begin
-        if (u_frame.done_delay[k][Frame]) done_in_flight = 1'b1;
-      end
+      // Stages younger than a done hold the idle cycles after it
+      inv_final_delay :
+      assert property (@(posedge clk)
+          !rst_n || (u_frame.u_release.final_delay[k][Frame]
+                     <= (pointer_age == '0 ? '0 : count[pointer_buffer])
+                     && (engine_wait[g] == '0 || int'(engine_wait[g]) + k >= ReleaseDelay
+                         || u_frame.u_release.final_delay[k][Frame] == '0)));
     end
 
-    inv_done :
-    assert property (@(posedge clk)
-        !rst_n || !done_in_flight
-        || (!engine_busy[g] && !u_frame.done_seen[Frame] && active[decode_buffer]
-            && filled[decode_buffer] && !complete[decode_buffer]));
+    for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_count
+      logic [LAYER_W-1:0] frame_count;
+      logic               frame_closed;
+
+      assign frame_count  = u_frame.u_release.frame_count[Frame][b];
+      assign frame_closed = u_frame.u_release.frame_closed[Frame][b];
+
+      inv_frame_count :
+      assert property (@(posedge clk)
+          !rst_n || (frame_count <= count[b] && (!frame_closed || frame_count == count[b])
+                     && (filled[b] || (frame_count == '0 && !frame_closed))
+                     && (!active[b]
+                         || (pointer_age < buffer_age[b] ? frame_closed
+                             : (!frame_closed
+                                && (pointer_age == buffer_age[b] || frame_count == '0))))));
+
+      release_within_count :
+      assert property (@(posedge clk) !rst_n || u_frame.release_limit[b] <= frame_count);
+    end
   end
 
   // Rounds are fetched ahead of the head cursor in the same order. The
@@ -483,7 +544,7 @@ module cq_frame_formal
   inv_fetch_order :
   assert property (@(posedge clk)
       !rst_n || !fetching[!fetch_buffer]
-      || (fetching[fetch_buffer] && filled[fetch_buffer] && decode_buffer == !fetch_buffer));
+      || (fetching[fetch_buffer] && filled[fetch_buffer] && newest_buffer == !fetch_buffer));
 
   inv_fetch_ahead :
   assert property (@(posedge clk)
@@ -535,9 +596,9 @@ module cq_frame_formal
   assign beat_buffer  = u_frame.beat_buffer;
   assign beat_slot    = u_frame.beat_slot;
   assign read         = u_frame.buffer_read;
-  assign drained      = u_frame.buffer_drained;
+  assign drained      = u_frame.u_release.buffer_drained;
   assign reading      = active & ~read;
-  assign older_buffer = !decode_buffer;
+  assign older_buffer = !newest_buffer;
 
   // Flight order is the five prefetch entries from the oldest, then the three
   // return stages from the oldest, as sized in cq_frame
@@ -577,7 +638,7 @@ module cq_frame_formal
   inv_read_order :
   assert property (@(posedge clk)
       !rst_n || !reading[!beat_buffer]
-      || (reading[beat_buffer] && filled[beat_buffer] && decode_buffer == !beat_buffer));
+      || (reading[beat_buffer] && filled[beat_buffer] && newest_buffer == !beat_buffer));
 
   for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_marker_invariant
     inv_markers :
@@ -615,9 +676,9 @@ module cq_frame_formal
   inv_free_order :
   assert property (@(posedge clk)
       !rst_n || !active[older_buffer]
-      || (active[decode_buffer] && (!read[decode_buffer] || read[older_buffer])
-          && (!drained[decode_buffer] || drained[older_buffer])
-          && (!headed[decode_buffer] || headed[older_buffer])));
+      || (active[newest_buffer] && (!read[newest_buffer] || read[older_buffer])
+          && (!drained[newest_buffer] || drained[older_buffer])
+          && (!headed[newest_buffer] || headed[older_buffer])));
 
   // ===========================================================================
   // Reachability
@@ -625,5 +686,12 @@ module cq_frame_formal
 
   tagged_header_taken :
   cover property (@(posedge clk) rst_n && head_fire && tag_seen && in_flight > CountW'(2));
+
+  // The X frame toggles the next decode while the Z frame is still on the
+  // older one
+  frames_apart :
+  cover property (@(posedge clk)
+      rst_n && xframe_if.valid && xframe_if.ready
+      && u_frame.u_release.peel_decode[0] == u_frame.u_release.peel_decode[1] + 1'b1);
 
 endmodule

@@ -35,6 +35,7 @@ cq_record_if.sv
 cq_fifo.sv
 cq_sram_pkg.sv
 cq_sram_2p.sv
+cq_frame_release.sv
 cq_frame_store.sv
 cq_frame.sv
 cq_frame_formal.sv
@@ -48,6 +49,7 @@ cq_frame_formal.sv
 ../rtl/common/cq_fifo.sv
 ../rtl/common/cq_sram_pkg.sv
 ../rtl/common/cq_sram_2p.sv
+../rtl/units/cq_frame_release.sv
 ../rtl/units/cq_frame_store.sv
 ../rtl/units/cq_frame.sv
 cq_frame_formal.sv

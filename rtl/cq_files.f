@@ -26,6 +26,7 @@ rtl/units/cq_cfg_bank.sv
 rtl/units/cq_cfg_validate.sv
 rtl/units/cq_egress.sv
 rtl/units/cq_frame.sv
+rtl/units/cq_frame_release.sv
 rtl/units/cq_frame_store.sv
 rtl/units/cq_graph.sv
 rtl/units/cq_graph_query.sv

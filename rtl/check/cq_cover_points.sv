@@ -981,8 +981,7 @@ bind cq_top cq_cover_points u_cover_points (
     .peel_retire_slot({g_engine[1].u_peel.retire_slot, g_engine[0].u_peel.retire_slot}),
     .lookup_accept({g_engine[1].u_peel.lookup_accept, g_engine[0].u_peel.lookup_accept}),
     .lookup_rsp_valid({edge_if[1].rsp_valid, edge_if[0].rsp_valid}),
-    .record_release  (u_frame.head_load && u_frame.decoding
-                      && (u_frame.head_buffer == u_frame.decode_buffer)),
+    .record_release(u_frame.head_load && !u_frame.buffer_complete[u_frame.head_buffer]),
     .peel_final_layers({correction_if[1].final_layers, correction_if[0].final_layers}),
     .peel_stream_done({g_engine[1].u_peel.sequence_done, g_engine[0].u_peel.sequence_done}),
     .grow_token_valid({

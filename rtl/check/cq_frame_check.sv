@@ -6,7 +6,9 @@ module cq_frame_check
   import cq_pkg::*;
 #(
     parameter int STORE_LATENCY   = SRAM_LATENCY + 1,
-    parameter int ROUND_ADDRESS_W = 7
+    parameter int ROUND_ADDRESS_W = 7,
+    parameter int BUFFER_W        = 1,
+    parameter int DECODE_W        = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,8 +31,26 @@ module cq_frame_check
     input logic [              1:0][  COL_W-1:0] toggle_col,
     input logic [              1:0][LAYER_W-1:0] final_layers,
     input logic [              1:0]              done,
-    input logic                                  decode_buffer,
     input logic [FRAME_BUFFERS-1:0][LAYER_W-1:0] buffer_count,
+
+    // peel pointers and release, X frame then Z frame
+    input logic [              1:0]                                 frame_open,
+    input logic [              1:0]                                 closing,
+    input logic [              1:0]                                 done_seen,
+    input logic [              1:0][     DECODE_W-1:0]              peel_decode,
+    input logic [              1:0][     BUFFER_W-1:0]              peel_buffer,
+    input logic [              1:0]                                 peel_filled,
+    input logic [     DECODE_W-1:0]                                 fill_decode,
+    input logic [FRAME_BUFFERS-1:0]                                 buffer_active,
+    input logic [FRAME_BUFFERS-1:0]                                 buffer_filled,
+    input logic [FRAME_BUFFERS-1:0]                                 buffer_complete,
+    input logic [              1:0][FRAME_BUFFERS-1:0][LAYER_W-1:0] frame_count,
+    input logic [FRAME_BUFFERS-1:0][      LAYER_W-1:0]              release_limit,
+    input logic                                                     toggle_c_valid,
+    input logic [     BUFFER_W-1:0]                                 toggle_c_buffer,
+    input logic                                                     head_load,
+    input logic [     BUFFER_W-1:0]                                 head_buffer,
+    input logic [      LAYER_W-1:0]                                 head_slot,
 
     // buffer RAM ports
     input logic [FRAME_BUFFERS-1:0] store_ready,
@@ -102,34 +122,103 @@ module cq_frame_check
 
     toggle_in_commit :
     assert property (toggle_valid[f] && toggle_ready[f] |->
-        toggle_layer[f] < buffer_count[decode_buffer])
-    else $error("toggle to slot %0d of %0d", toggle_layer[f], buffer_count[decode_buffer]);
+        toggle_layer[f] < buffer_count[peel_buffer[f]])
+    else $error("toggle to slot %0d of %0d", toggle_layer[f], buffer_count[peel_buffer[f]]);
 
     toggle_not_final :
     assert property (toggle_valid[f] |-> toggle_layer[f] >= final_layers[f])
     else $error("toggle to slot %0d after release of %0d", toggle_layer[f], final_layers[f]);
 
+    // A done still in the release delay leaves the pointer on the older
+    // decode, so the peel signals are checked against it only outside that
     final_before_done :
-    assert property (done[f] |-> final_layers[f] == buffer_count[decode_buffer] || $past(
+    assert property (done[f] && !$past(
+        closing[f]
+    ) |-> final_layers[f] == buffer_count[peel_buffer[f]] || $past(
         final_layers[f]
-    ) == buffer_count[decode_buffer])
+    ) == buffer_count[peel_buffer[f]])
     else $error("done before every commit layer was final");
 
     final_within_commit :
-    assert property (final_layers[f] <= buffer_count[decode_buffer])
+    assert property (!closing[f] && peel_filled[f] |->
+        final_layers[f] <= buffer_count[peel_buffer[f]])
     else $error("final_layers above the commit count");
+
+    // The peel of a window waits until its commit rounds have all arrived
+    peel_after_commit :
+    assert property (!closing[f] && !peel_filled[f] |->
+        !toggle_valid[f] && !done[f] && final_layers[f] == '0)
+    else $error("frame %0d peel active before its commit rounds arrived", f);
   end
 
   one_toggle_per_cycle :
   assert property (!(toggle_ready[0] && toggle_ready[1]))
   else $error("both toggle interfaces granted");
 
-  // Round robin: a toggle passed over for the other frame goes next
+  // Round robin among frames that can take a toggle: one passed over for the
+  // other frame goes next
   for (genvar f = 0; f < 2; f++) begin : g_fair
     toggle_fair :
-    assert property (toggle_valid[f] && !toggle_ready[f] && toggle_ready[1-f]
-                     |=> !(toggle_valid[f] && toggle_ready[1-f]))
+    assert property (toggle_valid[f] && frame_open[f] && !toggle_ready[f] && toggle_ready[1-f]
+                     |=> !(toggle_valid[f] && frame_open[f] && toggle_ready[1-f]))
     else $error("toggle interface %0d passed over twice", f);
+  end
+
+  // ===========================================================================
+  // Peel pointers and release
+  // ===========================================================================
+
+  for (genvar f = 0; f < 2; f++) begin : g_pointer
+    pointer_behind_fill :
+    assert property (DECODE_W'(fill_decode - peel_decode[f]) <= DECODE_W'(FRAME_BUFFERS))
+    else
+      $error("frame %0d pointer on decode %0d past the newest %0d", f, peel_decode[f], fill_decode);
+
+    pointer_moves_on_filled :
+    assert property (done_seen[f] |-> peel_filled[f])
+    else $error("frame %0d closed decode %0d before its commit rounds arrived", f, peel_decode[f]);
+
+    toggle_to_pointer :
+    assert property (toggle_valid[f] && toggle_ready[f] |->
+        peel_filled[f] && buffer_active[peel_buffer[f]] && buffer_filled[peel_buffer[f]])
+    else $error("frame %0d toggle taken for buffer %0d, not filled", f, peel_buffer[f]);
+
+    toggle_buffer_carried :
+    assert property (toggle_valid[f] && toggle_ready[f] |-> ##3
+        toggle_c_valid && toggle_c_buffer == $past(
+        peel_buffer[f], 3
+    ))
+    else $error("frame %0d toggle reached another buffer", f);
+
+    for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer
+      release_within_count :
+      assert property (release_limit[b] <= frame_count[f][b])
+      else $error("buffer %0d released past the count of frame %0d", b, f);
+    end
+  end
+
+  toggle_to_open_buffer :
+  assert property (toggle_c_valid |->
+      buffer_active[toggle_c_buffer] && buffer_filled[toggle_c_buffer]
+      && !buffer_complete[toggle_c_buffer])
+  else $error("toggle written to buffer %0d outside its decode", toggle_c_buffer);
+
+  head_within_count :
+  assert property (head_load |->
+      head_slot < frame_count[0][head_buffer] && head_slot < frame_count[1][head_buffer])
+  else $error("record %0d of buffer %0d released past a frame count", head_slot, head_buffer);
+
+  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_release
+    release_rises :
+    assert property (buffer_active[b] && $past(
+        buffer_active[b]
+    ) |-> release_limit[b] >= $past(
+        release_limit[b]
+    ))
+    else
+      $error(
+          "buffer %0d release fell from %0d to %0d", b, $past(release_limit[b]), release_limit[b]
+      );
   end
 
   // ===========================================================================
@@ -232,7 +321,9 @@ endmodule
 
 bind cq_frame cq_frame_check #(
     .STORE_LATENCY  (StoreLatency),
-    .ROUND_ADDRESS_W(RoundAddressW)
+    .ROUND_ADDRESS_W(RoundAddressW),
+    .BUFFER_W       (BufferW),
+    .DECODE_W       (DecodeW)
 ) u_frame_check (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -251,8 +342,24 @@ bind cq_frame cq_frame_check #(
     .toggle_col            ({zframe_if.qubit_col, xframe_if.qubit_col}),
     .final_layers          ({zframe_if.final_layers, xframe_if.final_layers}),
     .done                  ({zframe_if.done, xframe_if.done}),
-    .decode_buffer         (decode_buffer),
     .buffer_count          (buffer_count),
+    .frame_open            (frame_open),
+    .closing               (u_release.closing),
+    .done_seen             (u_release.done_seen),
+    .peel_decode           (u_release.peel_decode),
+    .peel_buffer           (peel_buffer),
+    .peel_filled           (u_release.peel_filled),
+    .fill_decode           (u_release.fill_decode),
+    .buffer_active         (buffer_active),
+    .buffer_filled         (buffer_filled),
+    .buffer_complete       (buffer_complete),
+    .frame_count           (u_release.frame_count),
+    .release_limit         (release_limit),
+    .toggle_c_valid        (toggle_c_valid),
+    .toggle_c_buffer       (toggle_c_buffer),
+    .head_load             (head_load),
+    .head_buffer           (head_buffer),
+    .head_slot             (head_slot),
     .store_ready           (store_ready),
     .store_toggle          (store_toggle),
     .store_read            (store_read),

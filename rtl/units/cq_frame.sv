@@ -27,6 +27,8 @@ module cq_frame
   localparam int PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int FrameX = 0;
   localparam int FrameZ = 1;
+  localparam int BufferW = $clog2(FRAME_BUFFERS);
+  localparam int DecodeW = BufferW + 1;
   localparam int RoundWords = FRAME_BUFFERS * LAYER_MAX;
   localparam int RoundAddressW = $clog2(RoundWords);
   localparam int RoundLatency = SRAM_LATENCY + 1;
@@ -65,15 +67,13 @@ module cq_frame
   logic      [FRAME_BUFFERS-1:0]                                buffer_fetched;
   logic      [FRAME_BUFFERS-1:0]                                buffer_headed;
   logic      [FRAME_BUFFERS-1:0]                                buffer_read;
-  logic      [FRAME_BUFFERS-1:0]                                buffer_drained;
   logic      [FRAME_BUFFERS-1:0][  LAYER_W-1:0]                 buffer_count;
   logic      [FRAME_BUFFERS-1:0][  LAYER_W-1:0]                 release_limit;
-  logic      [FRAME_BUFFERS-1:0]                                buffer_free;
 
   logic                                                         fill_buffer;
-  logic                                                         decode_buffer;
   logic                                                         fill_open;
-  logic                                                         decoding;
+  logic      [              1:0]                                frame_open;
+  logic      [              1:0]                                peel_buffer;
   logic      [FRAME_BUFFERS-1:0]                                store_ready;
   logic                                                         stores_ready;
 
@@ -106,22 +106,18 @@ module cq_frame
   logic      [   BEAT_IDX_W-1:0]                                commit_beats;
   logic      [     2*DIST_W-1:0]                                commit_square;
 
-  assign stores_ready = &store_ready;
-  assign fill_open = buffer_active[fill_buffer] && !buffer_filled[fill_buffer];
-  assign decoding     = buffer_active[decode_buffer] && buffer_filled[decode_buffer] &&
-      !buffer_complete[decode_buffer];
+  assign stores_ready    = &store_ready;
 
-  // A new decode is taken only once the previous one is complete, so the
-  // peel release signals always belong to the newest buffer.
-  assign commit_if.ready = stores_ready &&
-      (fill_open || (!buffer_active[fill_buffer] && !decoding));
-  assign commit_fire = commit_if.valid && commit_if.ready;
-  assign commit_slot = fill_open ? buffer_count[fill_buffer] : '0;
+  // A new decode is taken as soon as its buffer is free, while the older one
+  // may still be peeled by one graph
+  assign commit_if.ready = stores_ready && (fill_open || !buffer_active[fill_buffer]);
+  assign commit_fire     = commit_if.valid && commit_if.ready;
+  assign commit_slot     = fill_open ? buffer_count[fill_buffer] : '0;
 
   // Record length ceil((50 + 2*d*d)/64) in beats
   assign commit_distance = commit_if.round.distance;
-  assign commit_square = commit_distance * commit_distance;
-  assign commit_beats = BEAT_IDX_W'((HEADER_W + BEAT_W - 1 + (32'(commit_square) << 1)) >> 6);
+  assign commit_square   = commit_distance * commit_distance;
+  assign commit_beats    = BEAT_IDX_W'((HEADER_W + BEAT_W - 1 + (32'(commit_square) << 1)) >> 6);
 
   always_ff @(posedge clk) begin
     if (commit_fire) begin
@@ -136,10 +132,13 @@ module cq_frame
   // ===========================================================================
 
   logic                 prefer_z;
+  logic                 request_x;
+  logic                 request_z;
   logic                 grant_x;
   logic                 grant_z;
 
   logic                 toggle_a_valid;
+  logic                 toggle_a_buffer;
   logic                 toggle_a_frame;
   logic [  LAYER_W-1:0] toggle_a_slot;
   logic [    ROW_W-1:0] toggle_a_row;
@@ -147,6 +146,7 @@ module cq_frame
   logic [   DIST_W-1:0] toggle_a_distance;
 
   logic                 toggle_b_valid;
+  logic                 toggle_b_buffer;
   logic                 toggle_b_frame;
   logic [  LAYER_W-1:0] toggle_b_slot;
   logic [   DenseW-1:0] toggle_b_dense;
@@ -166,15 +166,17 @@ module cq_frame
   logic [QUBIT_MAX-1:0] toggle_cut_x;
   logic [QUBIT_MAX-1:0] toggle_cut_z;
 
-  assign grant_x         = xframe_if.valid && !(zframe_if.valid && prefer_z);
-  assign grant_z         = zframe_if.valid && !(xframe_if.valid && !prefer_z);
-  assign xframe_if.ready = decoding && grant_x;
-  assign zframe_if.ready = decoding && grant_z;
+  assign request_x       = xframe_if.valid && frame_open[FrameX];
+  assign request_z       = zframe_if.valid && frame_open[FrameZ];
+  assign grant_x         = request_x && !(request_z && prefer_z);
+  assign grant_z         = request_z && !(request_x && !prefer_z);
+  assign xframe_if.ready = grant_x;
+  assign zframe_if.ready = grant_z;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_z <= 1'b0;
-    end else if (decoding && (xframe_if.valid || zframe_if.valid)) begin
+    end else if (request_x || request_z) begin
       prefer_z <= grant_x;
     end
   end
@@ -184,19 +186,20 @@ module cq_frame
     if (!rst_n) begin
       toggle_a_valid <= 1'b0;
     end else begin
-      toggle_a_valid <= decoding && (grant_x || grant_z);
+      toggle_a_valid <= grant_x || grant_z;
     end
   end
 
   always_ff @(posedge clk) begin
-    toggle_a_frame <= grant_z;
-    toggle_a_slot  <= grant_z ? zframe_if.layer : xframe_if.layer;
-    toggle_a_row   <= grant_z ? zframe_if.qubit_row : xframe_if.qubit_row;
-    toggle_a_col   <= grant_z ? zframe_if.qubit_col : xframe_if.qubit_col;
+    toggle_a_buffer <= grant_z ? peel_buffer[FrameZ] : peel_buffer[FrameX];
+    toggle_a_frame  <= grant_z;
+    toggle_a_slot   <= grant_z ? zframe_if.layer : xframe_if.layer;
+    toggle_a_row    <= grant_z ? zframe_if.qubit_row : xframe_if.qubit_row;
+    toggle_a_col    <= grant_z ? zframe_if.qubit_col : xframe_if.qubit_col;
   end
 
   // Stage B, dense index q = r*d + c, d*d and the fixed index
-  assign toggle_a_distance = slot_distance[decode_buffer][toggle_a_slot];
+  assign toggle_a_distance = slot_distance[toggle_a_buffer][toggle_a_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -207,12 +210,13 @@ module cq_frame
   end
 
   always_ff @(posedge clk) begin
+    toggle_b_buffer <= toggle_a_buffer;
     toggle_b_frame  <= toggle_a_frame;
     toggle_b_slot   <= toggle_a_slot;
     toggle_b_dense  <= DenseW'(toggle_a_row) * DenseW'(toggle_a_distance) + DenseW'(toggle_a_col);
     toggle_b_square <= DenseW'(toggle_a_distance) * DenseW'(toggle_a_distance);
     toggle_b_fixed  <= QUBIT_W'(toggle_a_row) * QUBIT_W'(MAX_DISTANCE) + QUBIT_W'(toggle_a_col);
-    toggle_b_bank   <= slot_bank[decode_buffer][toggle_a_slot];
+    toggle_b_bank   <= slot_bank[toggle_a_buffer][toggle_a_slot];
   end
 
   // Stage C, word address, bit offset and cut bit
@@ -230,7 +234,7 @@ module cq_frame
   end
 
   always_ff @(posedge clk) begin
-    toggle_c_buffer <= decode_buffer;
+    toggle_c_buffer <= toggle_b_buffer;
     toggle_c_frame <= toggle_b_frame;
     toggle_c_slot <= toggle_b_slot;
     toggle_c_address <= AddressW'(toggle_b_slot * RECORD_BEATS) + AddressW'(toggle_bit >> OffsetW);
@@ -254,118 +258,42 @@ module cq_frame
   end
 
   // ===========================================================================
-  // Release counts
+  // Peel pointers, release and buffer life cycle
   // ===========================================================================
 
-  logic [ReleaseDelay-1:0][        1:0][LAYER_W-1:0] final_delay;
-  logic [ReleaseDelay-1:0][        1:0]              done_delay;
-  logic [             1:0][LAYER_W-1:0]              final_seen;
-  logic [             1:0]                           done_seen;
-  logic [             1:0][LAYER_W-1:0]              final_count;
-  logic [     LAYER_W-1:0]                           final_both;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      final_delay <= '0;
-      done_delay  <= '0;
-    end else begin
-      final_delay <= {
-        final_delay[ReleaseDelay-2:0], {zframe_if.final_layers, xframe_if.final_layers}
-      };
-      done_delay <= {done_delay[ReleaseDelay-2:0], {zframe_if.done, xframe_if.done}};
-    end
-  end
-
-  assign final_seen = final_delay[ReleaseDelay-1];
-
-  // final_layers drops to zero after done, so the highest value is kept
-  for (genvar f = 0; f < 2; f++) begin : g_final
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        final_count[f] <= '0;
-        done_seen[f]   <= 1'b0;
-      end else if (commit_fire && !fill_open) begin
-        final_count[f] <= '0;
-        done_seen[f]   <= 1'b0;
-      end else if (decoding) begin
-        if (done_delay[ReleaseDelay-1][f]) begin
-          done_seen[f]   <= 1'b1;
-          final_count[f] <= buffer_count[decode_buffer];
-        end else if (!done_seen[f] && final_seen[f] > final_count[f]) begin
-          final_count[f] <= final_seen[f];
-        end
-      end
-    end
-  end
-
-  assign final_both = (final_count[FrameX] < final_count[FrameZ]) ? final_count[FrameX] :
-      final_count[FrameZ];
-
-  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_limit
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        release_limit[b] <= '0;
-      end else if (!buffer_active[b] || !buffer_filled[b]) begin
-        release_limit[b] <= '0;
-      end else if (buffer_complete[b]) begin
-        release_limit[b] <= buffer_count[b];
-      end else if (decode_buffer == 1'(b)) begin
-        release_limit[b] <= final_both;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Buffer life cycle
-  // ===========================================================================
-
-  for (genvar b = 0; b < FRAME_BUFFERS; b++) begin : g_buffer
-    assign buffer_free[b] = buffer_active[b] && buffer_complete[b] && buffer_headed[b] &&
-        buffer_drained[b];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_buffer     <= 1'b0;
-      decode_buffer   <= 1'b0;
-      buffer_active   <= '0;
-      buffer_filled   <= '0;
-      buffer_complete <= '0;
-      buffer_fetched  <= '0;
-      buffer_headed   <= '0;
-      buffer_read     <= '0;
-      buffer_drained  <= '0;
-      buffer_count    <= '0;
-    end else begin
-      for (int b = 0; b < FRAME_BUFFERS; b++) begin
-        if (buffer_free[b]) buffer_active[b] <= 1'b0;
-      end
-
-      if (commit_fire) begin
-        buffer_count[fill_buffer] <= commit_slot + 1'b1;
-        if (!fill_open) begin
-          buffer_active[fill_buffer]   <= 1'b1;
-          buffer_filled[fill_buffer]   <= 1'b0;
-          buffer_complete[fill_buffer] <= 1'b0;
-          buffer_fetched[fill_buffer]  <= 1'b0;
-          buffer_headed[fill_buffer]   <= 1'b0;
-          buffer_read[fill_buffer]     <= 1'b0;
-          buffer_drained[fill_buffer]  <= 1'b0;
-          decode_buffer                <= fill_buffer;
-        end
-        if (commit_if.last) begin
-          buffer_filled[fill_buffer] <= 1'b1;
-          fill_buffer                <= !fill_buffer;
-        end
-      end
-
-      if (decoding && (&done_seen)) buffer_complete[decode_buffer] <= 1'b1;
-      if (fetch_wrap) buffer_fetched[fetch_buffer] <= 1'b1;
-      if (head_wrap) buffer_headed[head_buffer] <= 1'b1;
-      if (beat_wrap) buffer_read[beat_buffer] <= 1'b1;
-      if (drain_pop) buffer_drained[drain_buffer] <= 1'b1;
-    end
-  end
+  cq_frame_release #(
+      .RELEASE_DELAY(ReleaseDelay),
+      .BUFFER_W     (BufferW),
+      .DECODE_W     (DecodeW)
+  ) u_release (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .commit_fire    (commit_fire),
+      .commit_last    (commit_if.last),
+      .commit_slot    (commit_slot),
+      .fill_buffer    (fill_buffer),
+      .fill_open      (fill_open),
+      .final_layers   ({zframe_if.final_layers, xframe_if.final_layers}),
+      .done           ({zframe_if.done, xframe_if.done}),
+      .frame_open     (frame_open),
+      .peel_buffer    (peel_buffer),
+      .fetch_wrap     (fetch_wrap),
+      .fetch_buffer   (fetch_buffer),
+      .head_wrap      (head_wrap),
+      .head_buffer    (head_buffer),
+      .beat_wrap      (beat_wrap),
+      .beat_buffer    (beat_buffer),
+      .drain_pop      (drain_pop),
+      .drain_buffer   (drain_buffer),
+      .buffer_active  (buffer_active),
+      .buffer_filled  (buffer_filled),
+      .buffer_complete(buffer_complete),
+      .buffer_fetched (buffer_fetched),
+      .buffer_headed  (buffer_headed),
+      .buffer_read    (buffer_read),
+      .buffer_count   (buffer_count),
+      .release_limit  (release_limit)
+  );
 
   // ===========================================================================
   // Round table
