@@ -250,7 +250,7 @@ void gate_d3(Harness& h) {
   uint64_t phase = 0;
   h.on_cycle = [&h, &phase] {
     phase++;
-    h.sink.set_hold(phase % 3000 < 1000);
+    h.sink.set_hold(phase % 3000 < 1200);
   };
 
   uint32_t round = 0;
