@@ -5,8 +5,8 @@
 // Written by dv/sram/list_shapes.py from a Verilator elaboration
 
 // Words  Width  Instances in d17  Instances in d5
-//    10     12                 0                2
 //    15      8                 0                2
+//    15     12                 0                2
 //    15     22                 0               16
 //    15     56                 0               16
 //    20     64                 0                2
@@ -14,7 +14,7 @@
 //    30      8                 0                8
 //    30     24                 0                8
 //    32     22                 0               16
-//    34    144                 2                0
+//    51    144                 2                0
 //    68     86                 1                0
 //   120     28                 0                2
 //   128     36                 0                8
@@ -34,7 +34,7 @@
 
 localparam int Shapes = 26;
 localparam int ShapeWords[Shapes] = '{
-    10,
+    15,
     15,
     15,
     15,
@@ -43,7 +43,7 @@ localparam int ShapeWords[Shapes] = '{
     30,
     30,
     32,
-    34,
+    51,
     68,
     120,
     128,
@@ -62,8 +62,8 @@ localparam int ShapeWords[Shapes] = '{
     4896
 };
 localparam int ShapeWidth[Shapes] = '{
-    12,
     8,
+    12,
     22,
     56,
     64,
