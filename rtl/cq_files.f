@@ -26,6 +26,7 @@ rtl/units/cq_cfg_bank.sv
 rtl/units/cq_cfg_validate.sv
 rtl/units/cq_egress.sv
 rtl/units/cq_frame.sv
+rtl/units/cq_frame_release.sv
 rtl/units/cq_frame_store.sv
 rtl/units/cq_graph.sv
 rtl/units/cq_graph_query.sv
@@ -58,5 +59,6 @@ rtl/units/cq_uf_side.sv
 rtl/units/cq_uf_walker.sv
 rtl/units/cq_window.sv
 rtl/units/cq_window_load.sv
+rtl/units/cq_window_queue.sv
 rtl/units/cq_window_stream.sv
 rtl/cq_top.sv
