@@ -13,12 +13,16 @@ VARIANT = "d5"
 CORNERS = ("slow", "fast")
 MIN_CORE = 100.0
 MIN_OFFSET = 20.0
+SRAM_SHARE = 0.2
+SRAM_PATHS = (("sram_out", "from a macro"), ("sram_in", "to a macro input"))
+SRAM_FIGURES = [f"{kind}_{corner}" for corner in CORNERS for kind, _ in SRAM_PATHS]
 
 FIGURES = (["cells", "physical_cells", "macros", "cell_area", "macro_area",
             "core_width", "core_height", "core_offset", "utilization", "nets",
             "unrouted_nets"]
            + [f"setup_wns_{corner}" for corner in CORNERS]
-           + [f"hold_worst_{corner}" for corner in CORNERS])
+           + [f"hold_worst_{corner}" for corner in CORNERS]
+           + ["clock_period"] + SRAM_FIGURES)
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
@@ -57,6 +61,8 @@ def check_unit(work, unit):
                 ended = True
             elif len(fields) == 2 and fields[0] == "unrouted_net":
                 misses.append(f"unrouted net {fields[1]}")
+            elif len(fields) == 2 and fields[0] in SRAM_FIGURES and fields[1] == "none":
+                figures[fields[0]] = None
             elif len(fields) == 2 and fields[0] in FIGURES:
                 try:
                     figures[fields[0]] = float(fields[1])
@@ -125,6 +131,21 @@ def check_unit(work, unit):
             name = f"{kind}_{corner}"
             if figures.get(name, 0.0) < 0.0:
                 misses.append(f"negative {kind.split('_')[0]} slack at {corner} corner")
+
+    # A design with macros must have both kinds of SRAM access path
+    period = figures.get("clock_period")
+    for corner in CORNERS:
+        for kind, text in SRAM_PATHS:
+            name = f"{kind}_{corner}"
+            if name not in figures or period is None:
+                continue
+            if figures[name] is None:
+                if figures.get("macros", 0) > 0:
+                    misses.append(f"no SRAM access path {text} at {corner} corner")
+            elif figures[name] < SRAM_SHARE * period:
+                misses.append(f"SRAM access slack {figures[name]:.3f} ns {text} at {corner}"
+                              f" corner, below {SRAM_SHARE * period:.3f} ns")
+
     for name in ("core_width", "core_height"):
         if figures.get(name, MIN_CORE) < MIN_CORE:
             misses.append(f"{name} below {MIN_CORE:.0f} um")

@@ -94,6 +94,34 @@ foreach corner $::env(CORNERS) {
   put_figure $report "hold_worst_$corner" [format %.3f $hold]
 }
 
+# =============================================================================
+# SRAM access slack per corner
+# =============================================================================
+
+# Paths launched by a macro and paths captured at a macro input, as in
+# syn/sta.tcl. The slack is written as none when no such path exists.
+set sram_macros [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set sram_inputs {}
+if {[llength $sram_macros] > 0} {
+  set sram_inputs [get_pins -of_objects $sram_macros -filter "direction == input"]
+}
+put_figure $report clock_period [format %.3f [get_property [get_clocks core_clock] period]]
+
+foreach corner $::env(CORNERS) {
+  foreach name {sram_out sram_in} direction {-from -to} objects [list $sram_macros $sram_inputs] {
+    set path_end ""
+    if {[llength $objects] > 0} {
+      set path_end [find_timing_paths -scenes $corner -path_delay max -group_path_count 1 \
+                      $direction $objects]
+    }
+    if {$path_end eq ""} {
+      put_figure $report "${name}_$corner" none
+    } else {
+      put_figure $report "${name}_$corner" [format %.3f [expr {[$path_end slack] * 1e9}]]
+    }
+  }
+}
+
 puts $report "end"
 close $report
 puts "Layout figures written to $report_file"
