@@ -116,8 +116,9 @@ if {[llength $reset_macros] > 0} {
 
 set report_dir  $::env(REPORTS_DIR)
 set scenes      {slow fast}
-set period      [format %.2f [get_property [get_clocks core_clock] period]]
-set sram_margin [expr {0.2 * $period}]
+set clock_period [get_property [get_clocks core_clock] period]
+set period      [format %.2f $clock_period]
+set sram_margin [expr {0.2 * $clock_period}]
 set logic_margin 1.0
 set margin_pairs 100
 set top_paths   20
@@ -155,7 +156,11 @@ proc signal_of {pin_name} {
   return $name
 }
 
+# A slack that could not be found prints as a dash and fails the run
 proc ns {seconds} {
+  if {$seconds eq ""} {
+    return "-"
+  }
   return [format "%.3f" [expr {$seconds * 1e9}]]
 }
 
@@ -229,7 +234,17 @@ proc worst_path {scene min_max args} {
   return [find_timing_paths -scenes $scene -path_delay $min_max -group_path_count 1 {*}$args]
 }
 
+proc slack_of {path_end} {
+  if {$path_end eq ""} {
+    return ""
+  }
+  return [$path_end slack]
+}
+
 proc path_line {path_end} {
+  if {$path_end eq ""} {
+    return "none"
+  }
   lassign [path_shape $path_end] logic buffers
   return [format "%-11s %8s %5d %7d %8s  %s -> %s" [end_unit $path_end] \
             [ns [$path_end slack]] $logic $buffers [ns [$path_end data_arrival_time]] \
@@ -241,6 +256,9 @@ set path_header [format "%-11s %8s %5s %7s %8s  %s" unit slack logic buffers arr
 
 # Full report of one path, found again from its pins
 proc report_path {scene min_max start end file} {
+  if {$start eq "" || $end eq ""} {
+    return
+  }
   if {[string first "/" [get_full_name $start]] < 0} {
     set from [get_ports [get_full_name $start]]
   } else {
@@ -257,7 +275,7 @@ proc report_path {scene min_max start end file} {
 # Synthesis leaves high-fanout nets unbuffered, so these figures are kept
 # only to show the size of that effect.
 foreach scene $scenes {
-  set unbuffered_wns($scene) [[worst_path $scene max] slack]
+  set unbuffered_wns($scene) [slack_of [worst_path $scene max]]
 }
 
 # =============================================================================
@@ -321,8 +339,11 @@ close $cells
 # Setup, hold and SRAM paths per corner
 # =============================================================================
 
-set macros       [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
-set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
+set macros       [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set macro_inputs {}
+if {[llength $macros] > 0} {
+  set macro_inputs [get_pins -of_objects $macros -filter "direction == input"]
+}
 set units        {}
 set worst_pairs  {}
 set worst_lines  {}
@@ -333,7 +354,7 @@ set below_sram   0
 
 foreach scene $scenes {
   set ends [setup_ends $scene]
-  set wns($scene) [[lindex $ends 0] slack]
+  set wns($scene) [slack_of [lindex $ends 0]]
   set tns($scene) 0.0
   set failing($scene) 0
 
@@ -403,7 +424,8 @@ foreach scene $scenes {
   set hold_failing($scene) [llength $hold_ends]
   set hold_at_macros($scene) 0
   foreach path_end $hold_ends {
-    if {[string match "RM_IHPSG13_*" [get_property [get_cells -of_objects [$path_end pin]] ref_name]]} {
+    if {[string first "/" [end_of $path_end]] >= 0 &&
+        [string match "RM_IHPSG13_*" [get_property [get_cells -of_objects [$path_end pin]] ref_name]]} {
       incr hold_at_macros($scene)
     }
   }
@@ -411,17 +433,26 @@ foreach scene $scenes {
   if {$path_end eq ""} {
     set path_end [worst_path $scene min]
   }
-  set hold($scene) [$path_end slack]
-  set hold_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+  set hold($scene) [slack_of $path_end]
+  set hold_pins($scene) {}
+  if {$path_end ne ""} {
+    set hold_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+  }
 
   # SRAM access paths, launched by a macro or captured at a macro input
+  # OpenSTA rejects an empty -from or -to list
   set sram_lines($scene) {}
   set sram_pins($scene) {}
   foreach direction {-from -to} objects [list $macros $macro_inputs] {
-    set path_end [worst_path $scene max $direction $objects]
-    set sram_slack($scene$direction) [$path_end slack]
+    set path_end ""
+    if {[llength $objects] > 0} {
+      set path_end [worst_path $scene max $direction $objects]
+    }
+    set sram_slack($scene$direction) [slack_of $path_end]
     lappend sram_lines($scene) [path_line $path_end]
-    lappend sram_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+    if {$path_end ne ""} {
+      lappend sram_pins($scene) [list [start_pin $path_end] [$path_end pin]]
+    }
   }
 }
 
@@ -442,6 +473,37 @@ foreach wrapper [lsort $wrappers] {
 }
 
 # =============================================================================
+# Pass criteria
+# =============================================================================
+
+set failures {}
+if {$port_count > 0} {
+  lappend failures "$port_text paths from an input port to an output port, see $port_file"
+}
+foreach scene $scenes {
+  if {$wns($scene) eq ""} {
+    lappend failures "no setup path found at the $scene corner"
+  } elseif {$wns($scene) < 0} {
+    lappend failures "setup slack [ns $wns($scene)] ns at the $scene corner,\
+                      $failing($scene) failing endpoints"
+  }
+}
+
+if {[llength $macros] > 0} {
+  foreach scene $scenes {
+    foreach direction {-from -to} text {"from a macro" "to a macro input"} {
+      set slack $sram_slack($scene$direction)
+      if {$slack eq ""} {
+        lappend failures "no SRAM access path $text found at the $scene corner"
+      } elseif {$slack < $sram_margin * 1e-9} {
+        lappend failures "SRAM access slack [ns $slack] ns $text at the $scene corner,\
+                          below [format %.3f $sram_margin] ns"
+      }
+    }
+  }
+}
+
+# =============================================================================
 # Reports
 # =============================================================================
 
@@ -457,6 +519,9 @@ foreach scene $scenes {
 puts $summary ""
 puts $summary "Times in ns at a $period ns period. SRAM access paths need\
                [format %.2f $sram_margin] ns of slack."
+if {[llength $macros] == 0} {
+  puts $summary "The netlist has no SRAM macros, so it has no SRAM access paths."
+}
 foreach scene $scenes {
   puts $summary "Hold, $scene corner: $hold_at_macros($scene) of the $hold_failing($scene)\
                  failing endpoints are SRAM macro inputs."
@@ -467,6 +532,15 @@ puts $summary "Cells: $synthesized_cells as synthesized, $unbuffered_cells witho
                synthesis buffers, $buffered_cells after fanout buffering."
 puts $summary [format "Area after fanout buffering: %.0f um2 of standard cells,\
                %.0f um2 of SRAM macros." $cell_area $sram_area]
+puts $summary ""
+if {[llength $failures] == 0} {
+  puts $summary "Result: pass"
+} else {
+  puts $summary "Result: fail"
+  foreach failure $failures {
+    puts $summary "  $failure"
+  }
+}
 foreach scene $scenes {
   puts $summary ""
   puts $summary "SRAM access paths, $scene corner"
@@ -534,8 +608,10 @@ foreach scene $scenes {
   report_path $scene min {*}$hold_pins($scene) $detail
 }
 
-# The port check fails the run only now, so that every report is written
-if {$port_count > 0} {
-  puts "Error: $port_text paths from an input port to an output port, see $port_file"
+# The run fails only now, so that every report is written
+foreach failure $failures {
+  puts "Error: $failure"
+}
+if {[llength $failures] > 0} {
   exit 1
 }
