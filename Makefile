@@ -145,16 +145,37 @@ unit-size:
 	  yosys -q -l $(BUILD)/unit_size/d$(CQ_DISTANCE).log -c syn/unit_size.tcl
 	python3 syn/unit_size.py $(BUILD)/unit_size/d$(CQ_DISTANCE).json $(TOP) | tee $(BUILD)/unit_size/d$(CQ_DISTANCE).txt
 
-# Gate-level checks of the reduced build. The netlist is synthesized first
-# when it is missing, which takes well over an hour.
+# =============================================================================
+# Gate-level checks
+# =============================================================================
+
+# Every file that a file list names, nested lists included
+list_files = $(filter-out +%,$(shell expand() { \
+               local previous=; echo "$$1"; \
+               for item in $$(sed -e 's://.*::' "$$1"); do \
+                 if [ "$$previous" = "-f" ]; then expand "$$item"; \
+                 elif [ "$$item" != "-f" ]; then echo "$$item"; fi; \
+                 previous="$$item"; \
+               done; }; expand $(1)))
+
+GATE_FILE_LIST     := rtl/cq_d5.f
+GATE_SOURCES       := $(call list_files,$(GATE_FILE_LIST)) syn/config.mk syn/constraint.sdc
 GATE_SYNTH_NETLIST := $(CURDIR)/$(BUILD)/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v
 GATE_NETLIST       ?= $(GATE_SYNTH_NETLIST)
 
-gate:
-	@if [ ! -f $(GATE_NETLIST) ] && [ "$(GATE_NETLIST)" = "$(GATE_SYNTH_NETLIST)" ]; then \
-	  $(MAKE) synth CQ_DISTANCE=5 FLOW_VARIANT=d5 || echo "synthesis of the reduced build failed"; \
-	fi
+gate: $(GATE_NETLIST)
 	@$(MAKE) --no-print-directory -C dv gate GATE_NETLIST=$(abspath $(GATE_NETLIST))
+
+# The flow tracks the Verilog files but not the file lists or syn/, so its
+# synthesis results are removed before the netlist is built again. A failed
+# run leaves no netlist behind. Synthesis of the reduced build takes about
+# 25 minutes on two cores.
+GATE_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(CURDIR)/$(BUILD)/syn CQ_DISTANCE=5 FLOW_VARIANT=d5
+
+$(GATE_SYNTH_NETLIST): $(GATE_SOURCES)
+	$(GATE_FLOW) clean_synth
+	$(GATE_FLOW) synth || { rm -f $@; echo "gate: synthesis of the reduced build failed"; exit 1; }
 
 # Layout runs unit by unit in the reduced build, smallest unit first
 PNR_UNITS ?= cq_status cq_egress cq_cfg cq_window cq_graph cq_frame cq_ingress \

@@ -939,9 +939,11 @@ The Formal Proofs document gives their assumptions, depths and runtimes.
 ``make gate`` runs two checks on the synthesized netlist of the reduced
 build (``MAX_DISTANCE`` 5), with the SRAM macros simulated by the models
 of ``dv/sram``, and one on the RTL as Yosys reads it. The netlist is
-``build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v``, and the target runs
-``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5`` first when it is missing.
-Another netlist can be named with ``GATE_NETLIST``. The target prints one
+``build/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v``, and the target
+synthesizes it again (``make synth CQ_DISTANCE=5 FLOW_VARIANT=d5``) when it
+is missing or older than ``rtl/cq_d5.f``, a file that list names,
+``syn/config.mk`` or ``syn/constraint.sdc``. Another netlist can be named
+with ``GATE_NETLIST`` and is used as it is. The target prints one
 PASS or FAIL line per check and fails when any check fails or cannot run.
 ``.ci/run`` does not run it.
 
