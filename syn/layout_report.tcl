@@ -111,8 +111,8 @@ foreach corner $::env(CORNERS) {
   foreach name {sram_out sram_in} direction {-from -to} objects [list $sram_macros $sram_inputs] {
     set path_end ""
     if {[llength $objects] > 0} {
-      set path_end [find_timing_paths -scenes $corner -path_delay max -group_path_count 1 \
-                      $direction $objects]
+      set path_end [lindex [find_timing_paths -scenes $corner -path_delay max -sort_by_slack \
+                              -group_path_count 1 $direction $objects] 0]
     }
     if {$path_end eq ""} {
       put_figure $report "${name}_$corner" none

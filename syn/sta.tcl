@@ -230,8 +230,10 @@ proc setup_ends {scene args} {
             -group_path_count $max_ends -endpoint_path_count 1 {*}$args]
 }
 
+# One path per path group is found, so a set_max_delay gives a second one
 proc worst_path {scene min_max args} {
-  return [find_timing_paths -scenes $scene -path_delay $min_max -group_path_count 1 {*}$args]
+  return [lindex [find_timing_paths -scenes $scene -path_delay $min_max -sort_by_slack \
+                    -group_path_count 1 {*}$args] 0]
 }
 
 proc slack_of {path_end} {
