@@ -491,6 +491,20 @@ foreach scene $scenes {
   }
 }
 
+# Hold is timed here with ideal clocks and before any clock tree exists, so
+# it shows the hold time of the capture cells against the delay of the
+# launch path, not the skew of a real tree. Negative hold fails the run as
+# reported, and hold is timed again with the clock tree after layout.
+foreach scene $scenes {
+  if {$hold($scene) eq ""} {
+    lappend failures "no hold path found at the $scene corner"
+  } elseif {$hold($scene) < 0} {
+    lappend failures "hold slack [ns $hold($scene)] ns at the $scene corner,\
+                      $hold_failing($scene) failing endpoints, $hold_at_macros($scene) of them\
+                      at macro inputs"
+  }
+}
+
 if {[llength $macros] > 0} {
   foreach scene $scenes {
     foreach direction {-from -to} text {"from a macro" "to a macro input"} {
