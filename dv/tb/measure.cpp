@@ -1099,6 +1099,22 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
               static_cast<unsigned long long>(largest), static_cast<unsigned long long>(quarter_worst[0]),
               static_cast<unsigned long long>(quarter_worst[1]), static_cast<unsigned long long>(quarter_worst[2]),
               static_cast<unsigned long long>(quarter_worst[3]), worst_backlog, worst_latency);
+  // per graph, first grow beat to peel done, and the wait before the next decode
+  for (int graph = 0; graph < 2; graph++) {
+    const std::vector<uint64_t>& starts = decode_events.dispatched[graph];
+    const std::vector<uint64_t>& ends = decode_events.peeled[graph];
+    const size_t count = std::min(starts.size(), ends.size());
+    uint64_t busy = 0;
+    uint64_t idle = 0;
+    for (size_t k = 0; k < count; k++) {
+      busy += ends[k] - starts[k];
+      if (k + 1 < starts.size()) idle += starts[k + 1] - ends[k];
+    }
+    const double decodes_done = count > 0 ? static_cast<double>(count) : 1.0;
+    std::printf("graph %s: %zu decodes, mean decode %.1f cycles, mean wait before the next %.1f cycles\n",
+                graph == 0 ? "X" : "Z", count, static_cast<double>(busy) / decodes_done,
+                static_cast<double>(idle) / decodes_done);
+  }
   std::printf("window dispatch: %zu decodes, mean %.1f, longest %llu cycles between consecutive ones\n", decodes,
               gap_mean, static_cast<unsigned long long>(gap_max));
   for (const StallCase& item : meter.first_over())
