@@ -212,6 +212,44 @@ MUTANT_JOBS=2 MUTANT_IDS=m97`` and killed again by
      - passes as the control run of the mutant run, 12 s
      - ``make mutants``
 
+
+The revision with the peel pointers changed ``cq_frame`` so that a new
+decode is taken as soon as its buffer is free, and added
+``cq_frame_release``. It was run with the lock-step ``cq_window``, so
+the top-level tests do not reach a graph that runs a window ahead. That
+case is covered by the ``frame_order`` proof alone. Coverage, the gate
+tests, the measurement targets and the other proofs were not run again on
+it. The mutant run was ``make mutants MUTANT_JOBS=3 MUTANT_IDS="m15 m28
+m120 m121 m122"``, with the tests of m120 to m122 named by hand.
+
+.. list-table:: Revision with peel pointers
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lint and elaboration
+     - pass
+     - pass
+     - ``make lint``, ``make elab``
+   * - Regression
+     - all pass
+     - 154 passed, 0 failed, in 862 s with three slots
+     - ``make test``
+   * - ``frame_order``
+     - all tasks pass
+     - k-induction at k = 10 passes in 30 s (d 3) and 73 s (d 5), and
+       the cover reaches ``frames_apart`` at step 22
+     - ``make -C formal frame_order``
+   * - Mutant rows m120 to m122, m28 and m15
+     - every new row killed
+     - m120 and m122 killed by ``reject_reasons_d5``, m121 by
+       ``registers_d5``, m28 killed again, m15 a known survivor (known
+       issue 31). 17.8 core-minutes in 540 s with three copies
+     - ``make mutants``
+
 4 Engine
 --------
 
