@@ -14,8 +14,13 @@ Noise::Noise(const Patch& patch, uint64_t seed)
 }
 
 void Noise::set_rates(double data_rate, double measurement_rate) {
-  data_rate_ = data_rate;
-  measurement_rate_ = measurement_rate;
+  set_graph_rates(GRAPH_X, data_rate, measurement_rate);
+  set_graph_rates(GRAPH_Z, data_rate, measurement_rate);
+}
+
+void Noise::set_graph_rates(int graph, double data_rate, double measurement_rate) {
+  data_rate_[graph] = data_rate;
+  measurement_rate_[graph] = measurement_rate;
 }
 
 // Qubits outside a smaller patch are dropped, and qubits added by a larger
@@ -67,11 +72,11 @@ NoisyRound Noise::next(bool final) {
   for (int row = 0; row < distance_; row++) {
     for (int col = 0; col < distance_; col++) {
       const int index = patch_.fixed_index(row, col);
-      if (random_.chance(data_rate_)) {
+      if (random_.chance(data_rate_[GRAPH_Z])) {
         truth_.x_error[index] ^= 1;
         round.data_flips++;
       }
-      if (random_.chance(data_rate_)) {
+      if (random_.chance(data_rate_[GRAPH_X])) {
         truth_.z_error[index] ^= 1;
         round.data_flips++;
       }
@@ -89,7 +94,7 @@ NoisyRound Noise::next(bool final) {
         continue;
       }
       int value = syndrome(graph, pos);
-      const bool flip = !final && (random_.chance(measurement_rate_) || forced_[graph].count(pos));
+      const bool flip = !final && (random_.chance(measurement_rate_[graph]) || forced_[graph].count(pos));
       if (flip) {
         value ^= 1;
         round.measurement_flips++;

@@ -51,6 +51,10 @@ class Noise {
   int distance() const { return distance_; }
   void set_rates(double data_rate, double measurement_rate);
 
+  // Rates of the errors seen by one graph, which for GRAPH_X are Z data
+  // errors and X measurement flips
+  void set_graph_rates(int graph, double data_rate, double measurement_rate);
+
   // Random values in the bits that the block must ignore
   void set_junk(bool enable) { junk_ = enable; }
 
@@ -72,8 +76,8 @@ class Noise {
   const Patch& patch_;
   Random random_;
   int distance_;
-  double data_rate_ = 0.0;
-  double measurement_rate_ = 0.0;
+  double data_rate_[2] = {0.0, 0.0};
+  double measurement_rate_[2] = {0.0, 0.0};
   bool junk_ = false;
   Truth truth_;
   std::set<int> forced_[2];
