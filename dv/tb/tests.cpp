@@ -2275,6 +2275,298 @@ void worst_latency_drop_run_d5(Harness& h) {
 }
 
 // -----------------------------------------------------------------------------
+// Lopsided load
+// -----------------------------------------------------------------------------
+// Noise that only one graph detects, so the other decodes empty windows
+void load_one_graph(Noise& noise, int graph, double rate) {
+  noise.set_graph_rates(graph, rate, rate);
+  noise.set_graph_rates(1 - graph, 0.0, 0.0);
+}
+
+const char* graph_name(int graph) { return graph == GRAPH_X ? "X" : "Z"; }
+
+// TREADY low at random and in bursts of a few hundred cycles, with the
+// largest backlog of rounds awaiting records and the decodes that loaded
+// one graph only
+class LopsidedMeter {
+ public:
+  LopsidedMeter(Harness& h, double burst_chance, int shortest, int longest)
+      : h_(h), burst_chance_(burst_chance), shortest_(shortest), longest_(longest) {
+    saved_decode_ = h.model.on_decode;
+    h.model.on_decode = [this](const cqm::Model::Decode& decode) {
+      saved_decode_(decode);
+      const int defects = static_cast<int>(decode.defects.size());
+      defects_[decode.graph] += defects;
+      if (decode.geometry.top == cqm::TOP_OPEN_CARRY && !decode.result.carries.empty()) carrying_++;
+      if (decode.graph == GRAPH_X) {
+        x_defects_ = defects;
+        return;
+      }
+      if ((x_defects_ == 0) != (defects == 0)) one_sided_++;
+    };
+    h.on_cycle = [this] { cycle(); };
+  }
+
+  ~LopsidedMeter() {
+    h_.on_cycle = nullptr;
+    h_.model.on_decode = saved_decode_;
+  }
+
+  LopsidedMeter(const LopsidedMeter&) = delete;
+  LopsidedMeter& operator=(const LopsidedMeter&) = delete;
+
+  // Bursts off, TREADY back to random
+  void stop_bursts() {
+    burst_chance_ = 0.0;
+    hold_left_ = 0;
+    h_.sink.set_hold(false);
+  }
+
+  size_t peak_backlog() const { return peak_backlog_; }
+  int bursts() const { return bursts_; }
+  uint64_t held_cycles() const { return held_cycles_; }
+  uint64_t one_sided() const { return one_sided_; }
+  uint64_t carrying() const { return carrying_; }
+  uint64_t defects(int graph) const { return defects_[graph]; }
+
+  std::string summary() const {
+    return std::to_string(bursts_) + " TREADY bursts over " + std::to_string(held_cycles_) + " cycles, " +
+           "peak backlog " + std::to_string(peak_backlog_) + " rounds, " + std::to_string(one_sided_) +
+           " windows with defects on one graph only, defects X " + std::to_string(defects_[GRAPH_X]) + " Z " +
+           std::to_string(defects_[GRAPH_Z]);
+  }
+
+ private:
+  void cycle() {
+    const size_t backlog = h_.model.outstanding();
+    if (backlog > peak_backlog_) peak_backlog_ = backlog;
+    if (hold_left_ > 0) {
+      held_cycles_++;
+      if (--hold_left_ == 0) h_.sink.set_hold(false);
+    } else if (burst_chance_ > 0.0 && h_.random.chance(burst_chance_)) {
+      hold_left_ = static_cast<uint64_t>(h_.random.range(shortest_, longest_));
+      bursts_++;
+      h_.sink.set_hold(true);
+    }
+  }
+
+  Harness& h_;
+  double burst_chance_;
+  int shortest_;
+  int longest_;
+  std::function<void(const cqm::Model::Decode&)> saved_decode_;
+  uint64_t hold_left_ = 0;
+  uint64_t held_cycles_ = 0;
+  int bursts_ = 0;
+  size_t peak_backlog_ = 0;
+  int x_defects_ = 0;
+  uint64_t one_sided_ = 0;
+  uint64_t carrying_ = 0;
+  uint64_t defects_[2] = {0, 0};
+};
+
+// Records of both frame buffers and of the windows behind them are waiting
+// once the backlog passes 4w rounds
+void require_backlog(Harness& h, const LopsidedMeter& meter, int window) {
+  if (meter.peak_backlog() <= static_cast<size_t>(4 * window))
+    h.fail("backlog never passed " + std::to_string(4 * window) + " rounds, case not reached");
+  if (meter.one_sided() == 0) h.fail("no window loaded one graph only, case not reached");
+}
+
+// Stretches of noise on one graph, the loaded graph swapped after each, with
+// final readouts at random. Every other stretch starts with up to rushed
+// rounds back to back, so the ring is loaded while both graphs decode.
+void lopsided_stream(Harness& h, Noise& noise, uint32_t& round, int stretches, int shortest, int longest,
+                     const std::vector<double>& rates, double final_chance, int rushed) {
+  int graph = GRAPH_Z;
+  for (int stretch = 0; stretch < stretches; stretch++) {
+    const double rate = rates[h.random.below(static_cast<uint32_t>(rates.size()))];
+    load_one_graph(noise, graph, rate);
+    const int length = h.random.range(shortest, longest);
+    const int burst = stretch % 2 ? h.random.range(0, rushed) : 0;
+    h.note("rounds " + std::to_string(round) + " to " + std::to_string(round + length - 1) + " load graph " +
+           graph_name(graph) + " at " + std::to_string(rate) + ", " + std::to_string(burst) + " back to back");
+    for (int i = 0; i < length; i++) {
+      h.pacing.back_to_back = i < burst;
+      h.send_noisy(noise, round++, h.random.chance(final_chance));
+    }
+    h.run_until([&h] { return h.source.queued() < 4; }, 400000, "stretch sent");
+    graph = 1 - graph;
+  }
+}
+
+void lopsided_load_d5(Harness& h) {
+  power_up(h);
+  h.sink.set_stall(0.3);
+  Noise noise(h.patch, 43);
+  noise.set_junk(true);
+  const int window = SUSTAIN_WINDOW_MIN[5];
+  LopsidedMeter meter(h, 1.0 / 1500, 200, 1500);
+
+  uint32_t round = 7000;
+  lopsided_stream(h, noise, round, 10, 50, 90, {0.02, 0.03, 0.04}, 0.03, 12);
+  send_segment(h, noise, round, 2 * window);
+  h.run_until([&h] { return h.source.idle(); }, 100000, "source idle");
+  meter.stop_bursts();
+  finish(h, 300000);
+
+  h.note(meter.summary());
+  require_backlog(h, meter, window);
+  if (meter.defects(GRAPH_X) == 0 || meter.defects(GRAPH_Z) == 0) h.fail("one graph never loaded");
+}
+
+// Activations under lopsided load, the loaded graph swapped at each. The
+// last round of every old epoch has measurement flips on the loaded graph,
+// so closures carry into the transition round, whose reference-valid mask
+// drops some of the carries. Final readouts fall just before, on and just
+// after activation rounds while TREADY bursts hold the records.
+void lopsided_reconfig_d5(Harness& h) {
+  power_up(h);
+  h.sink.set_stall(0.3);
+  Noise noise(h.patch, 44);
+  noise.set_junk(true);
+  LopsidedMeter meter(h, 1.0 / 1200, 200, 1200);
+  const std::vector<double> rates = {0.02, 0.03};
+  const int distances[] = {3, 5, 3, 3, 5, 5, 3, 5, 3, 3, 5, 5, 3, 5};
+  const int changes = static_cast<int>(sizeof distances / sizeof distances[0]);
+  int distance = 5;
+  int graph = GRAPH_X;
+  uint32_t round = 9000;
+
+  load_one_graph(noise, graph, rates[0]);
+  send_segment(h, noise, round, 24);
+  for (int change = 0; change < changes; change++) {
+    for (int i = 0; i < 12; i++) h.send_noisy(noise, round++, h.random.chance(0.05));
+    wait_shadow_free(h, 300000);
+
+    const int next_distance = distances[change];
+    const int smaller = next_distance < distance ? next_distance : distance;
+    cqm::Bank bank = h.default_bank(next_distance, h.random.range(SUSTAIN_WINDOW_MIN[next_distance],
+                                                                   h.patch.max_distance()));
+    random_classes(h, bank);
+    mask_activation(h, bank, distance);
+    for (int g = 0; g < 2; g++) {
+      for (int pos = 0; pos < h.patch.stab_max(); pos++)
+        if (h.random.chance(0.15)) bank.valid_act[g][pos] = false;
+    }
+
+    // interior plaquettes of the loaded graph flip in the last old round
+    std::vector<int> interior;
+    for (int pos = 0; pos < h.patch.stab_max(); pos++)
+      if (h.patch.present(graph, distance, pos) && h.patch.inside(graph, pos, smaller)) interior.push_back(pos);
+    std::vector<int> flips;
+    for (int i = 0; i < 2; i++) flips.push_back(interior[h.random.below(static_cast<uint32_t>(interior.size()))]);
+
+    const uint32_t switch_round = round + 2 + h.random.below(4);
+    arm(h, bank, switch_round);
+    const int placement = change % 3;
+    while (round + 1 != switch_round) h.send_noisy(noise, round++, false);
+    noise.force_measurement_flips(graph, flips);
+    h.send_noisy(noise, round++, placement == 0);
+
+    // new epoch on the other graph
+    distance = next_distance;
+    noise.set_distance(distance);
+    h.cuts = default_cuts(h.patch, distance);
+    h.check_syndrome = false;
+    graph = 1 - graph;
+    load_one_graph(noise, graph, rates[h.random.below(static_cast<uint32_t>(rates.size()))]);
+    h.send_noisy(noise, round++, placement == 1);
+    for (int i = 0; i < 3; i++) h.send_noisy(noise, round++, placement == 2 && i == 2);
+    send_segment(h, noise, round, h.random.range(8, 20));
+    h.check_syndrome = true;
+    h.note("epoch " + std::to_string(change + 1) + " from round " + std::to_string(switch_round) + ", d = " +
+           std::to_string(bank.distance) + ", w = " + std::to_string(bank.window) + ", graph " + graph_name(graph) +
+           " loaded");
+  }
+  send_segment(h, noise, round, 20);
+  h.run_until([&h] { return h.source.idle(); }, 100000, "source idle");
+  meter.stop_bursts();
+  finish(h, 400000);
+
+  h.note(meter.summary() + ", " + std::to_string(meter.carrying()) + " carrying epoch closures, " +
+         std::to_string(h.scoreboard.status_seen(cqm::STATUS_TRANSITION)) + " transition rounds");
+  if (h.model.epoch() != changes) h.fail("expected " + std::to_string(changes) + " activations, epoch " +
+                                          std::to_string(h.model.epoch()));
+  if (meter.carrying() == 0) h.fail("no epoch closure carried");
+  require_backlog(h, meter, h.patch.max_distance());
+}
+
+// Lopsided bursts of rounds while TREADY is held for long stretches, so the
+// pool overruns with one graph far behind the other. OVERRUN is cleared
+// halfway and must be set again by the later drops.
+void lopsided_holes_d5(Harness& h) {
+  power_up(h);
+  allow_drops(h);
+  h.check_syndrome = false;
+  h.sink.set_stall(0.4);
+  Noise noise(h.patch, 45);
+  noise.set_junk(true);
+  LopsidedMeter meter(h, 1.0 / 800, 1500, 4000);
+  uint32_t round = 300;
+  int graph = GRAPH_X;
+  uint64_t holes_before_clear = 0;
+
+  for (int segment = 0; segment < 10; segment++) {
+    load_one_graph(noise, graph, h.random.chance(0.5) ? 0.04 : 0.05);
+    const int burst = h.random.range(20, 60);
+    const int paced = h.random.range(10, 30);
+    h.pacing.back_to_back = true;
+    for (int i = 0; i < burst + paced; i++) {
+      if (i == burst) h.pacing.back_to_back = false;
+      h.send_noisy(noise, round++, h.random.chance(0.04) || i == burst + paced - 1);
+    }
+    h.run_until([&h] { return h.source.queued() < 8; }, 200000, "source below 8 packets");
+    graph = 1 - graph;
+
+    if (segment == 4) {
+      h.run_until([&h] { return h.source.idle() && h.scoreboard.drained() && !h.sink.receiving(); }, 400000,
+                  "backlog cleared halfway");
+      holes_before_clear = h.scoreboard.holes();
+      if (!(h.read(CQ_REG_ERR_STATUS) & CQ_ERR_OVERRUN)) h.fail("OVERRUN not set after the first drops");
+      if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_OVERRUN)) h.fail("ERR_STATUS write met PSLVERR");
+      h.wait(8);
+      if (h.read(CQ_REG_ERR_STATUS) & CQ_ERR_OVERRUN) h.fail("OVERRUN still set after its clearing write");
+      h.set_next_slot(h.cycle());
+    }
+  }
+  h.run_until([&h] { return h.source.idle(); }, 200000, "source idle");
+  meter.stop_bursts();
+  finish(h, 400000);
+
+  const uint32_t err_status = h.read(CQ_REG_ERR_STATUS);
+  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  const uint64_t holes = h.scoreboard.holes();
+  h.note(meter.summary() + ", records with HOLE " + std::to_string(holes_before_clear) + " before the clear and " +
+         std::to_string(holes) + " in all, with SPAN " + std::to_string(h.scoreboard.status_seen(cqm::STATUS_SPAN)) +
+         ", CNT_DROPPED " + std::to_string(dropped));
+  if (holes_before_clear == 0 || holes == holes_before_clear) h.fail("no drops on one side of the clear, case not reached");
+  if (h.scoreboard.status_seen(cqm::STATUS_SPAN) == 0) h.fail("no record with SPAN, case not reached");
+  if (!(err_status & CQ_ERR_OVERRUN)) h.fail("OVERRUN not set again by the later drops");
+  if (dropped != holes) h.fail("CNT_DROPPED differs from the records with HOLE");
+  if (meter.one_sided() == 0) h.fail("no window loaded one graph only, case not reached");
+}
+
+void lopsided_load_d17(Harness& h) {
+  power_up(h);
+  h.sink.set_stall(0.3);
+  Noise noise(h.patch, 46);
+  noise.set_junk(true);
+  const int window = SUSTAIN_WINDOW_MIN[17];
+  LopsidedMeter meter(h, 1.0 / 3000, 300, 1500);
+
+  uint32_t round = 40;
+  lopsided_stream(h, noise, round, 3, 40, 60, {0.004, 0.006}, 0.015, 0);
+  send_segment(h, noise, round, 2 * window);
+  h.run_until([&h] { return h.source.idle(); }, 200000, "source idle");
+  meter.stop_bursts();
+  finish(h, 400000);
+
+  h.note(meter.summary());
+  if (meter.one_sided() == 0) h.fail("no window loaded one graph only, case not reached");
+}
+
+// -----------------------------------------------------------------------------
 // Random start state
 // -----------------------------------------------------------------------------
 constexpr uint64_t RANDOM_START_LIMIT = 600000;
@@ -2373,6 +2665,10 @@ const std::vector<TestCase>& test_list() {
       {"reset_apb_cut_d5",         5,  137, 300000,  reset_apb_cut_d5},
       {"reset_record_held_d5",     5,  135, 300000,  reset_record_held_d5},
       {"worst_latency_drop_run_d5", 5, 136, 400000,  worst_latency_drop_run_d5},
+      {"lopsided_load_d5",         5,  139, 800000,  lopsided_load_d5},
+      {"lopsided_reconfig_d5",     5,  140, 1200000, lopsided_reconfig_d5},
+      {"lopsided_holes_d5",        5,  141, 1200000, lopsided_holes_d5},
+      {"lopsided_load_d17",        17, 142, 600000,  lopsided_load_d17},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
