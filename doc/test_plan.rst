@@ -366,6 +366,37 @@ regression. That branch runs at full size in the measurement builds.
        TREADY while rounds arrive. The first record of a window whose last
        round is inside the run must set ``WORST_LATENCY``, read exactly.
        Listed in ``dv/tests/known_failures.txt``.
+   * - ``lopsided_load_d5``
+     - 5
+     - Ten stretches of 50 to 90 rounds, each with noise that only one graph
+       detects (2 to 4% data errors of one type and measurement errors of
+       the matching stabilizers), the loaded graph swapped after each.
+       Every other stretch starts with up to 12 rounds back to back. TREADY
+       is low at random and in bursts of 200 to 1,500 cycles. The test fails
+       unless the backlog of rounds awaiting records passes ``4w`` (both
+       record buffers full) and some windows load one graph only.
+   * - ``lopsided_reconfig_d5``
+     - 5
+     - Fourteen activations under the same load, distance 5 to 3 and back
+       with windows from the sustained range, random weight classes and
+       about 15% of the activation reference-valid bits cleared. The loaded
+       graph is swapped at each activation, and the last old round carries
+       measurement errors on interior plaquettes of the loaded graph. A
+       final readout falls in the last old round, in the activation round
+       or three rounds after it, in turn. The test fails unless every bank
+       activates and some epoch closure carries.
+   * - ``lopsided_holes_d5``
+     - 5
+     - Ten bursts of rounds at 4 or 5% noise on one graph while TREADY is
+       held for 1,500 to 4,000 cycles at a time, so the pool overruns.
+       ``OVERRUN`` is checked, cleared and must be set again by later
+       drops, ``CNT_DROPPED`` must equal the records with HOLE, and some
+       record must carry SPAN.
+   * - ``lopsided_load_d17``
+     - 17
+     - Three stretches of 40 to 60 rounds at d = w = 17 with 0.4 or 0.6%
+       noise on one graph at a time and TREADY bursts of 300 to 1,500
+       cycles.
    * - ``random_start_d17``
      - 17
      - Three power-ons of the block, each from its own random register and
@@ -380,6 +411,11 @@ them from the round before each switch to twelve rounds after it. TREADY is
 never held low for long, because a decode backlog that builds up behind a
 long hold is worked off with TREADY high and would exceed the bound on any
 design.
+
+The four lopsided tests load one graph at a time, so that the decode times
+of the two graphs differ widely and the lightly loaded graph can run a
+window ahead in a design whose graphs decode on their own. In a lock-step
+design they stress the same paths with one engine idle.
 
 2.2 Engine tests
 ~~~~~~~~~~~~~~~~
