@@ -394,8 +394,8 @@ regression. That branch runs at full size in the measurement builds.
        record must carry SPAN.
    * - ``lopsided_load_d17``
      - 17
-     - Three stretches of 40 to 60 rounds at d = w = 17 with 0.4 or 0.6%
-       noise on one graph at a time and TREADY bursts of 300 to 1,500
+     - Five stretches of 50 to 80 rounds at d = w = 17 with 0.4 or 0.6%
+       noise on one graph at a time and TREADY bursts of 200 to 1,000
        cycles.
    * - ``random_start_d17``
      - 17

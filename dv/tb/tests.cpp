@@ -2553,10 +2553,10 @@ void lopsided_load_d17(Harness& h) {
   Noise noise(h.patch, 46);
   noise.set_junk(true);
   const int window = SUSTAIN_WINDOW_MIN[17];
-  LopsidedMeter meter(h, 1.0 / 3000, 300, 1500);
+  LopsidedMeter meter(h, 1.0 / 3000, 200, 1000);
 
   uint32_t round = 40;
-  lopsided_stream(h, noise, round, 3, 40, 60, {0.004, 0.006}, 0.015, 0);
+  lopsided_stream(h, noise, round, 5, 50, 80, {0.004, 0.006}, 0.015, 0);
   send_segment(h, noise, round, 2 * window);
   h.run_until([&h] { return h.source.idle(); }, 200000, "source idle");
   meter.stop_bursts();
