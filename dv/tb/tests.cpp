@@ -2425,7 +2425,7 @@ void lopsided_reconfig_d5(Harness& h) {
   h.sink.set_stall(0.3);
   Noise noise(h.patch, 44);
   noise.set_junk(true);
-  LopsidedMeter meter(h, 1.0 / 1200, 200, 1200);
+  LopsidedMeter meter(h, 1.0 / 1200, 300, 2000);
   const std::vector<double> rates = {0.02, 0.03};
   const int distances[] = {3, 5, 3, 3, 5, 5, 3, 5, 3, 3, 5, 5, 3, 5};
   const int changes = static_cast<int>(sizeof distances / sizeof distances[0]);
@@ -2455,7 +2455,7 @@ void lopsided_reconfig_d5(Harness& h) {
     for (int pos = 0; pos < h.patch.stab_max(); pos++)
       if (h.patch.present(graph, distance, pos) && h.patch.inside(graph, pos, smaller)) interior.push_back(pos);
     std::vector<int> flips;
-    for (int i = 0; i < 2; i++) flips.push_back(interior[h.random.below(static_cast<uint32_t>(interior.size()))]);
+    for (int i = 0; i < 3; i++) flips.push_back(interior[h.random.below(static_cast<uint32_t>(interior.size()))]);
 
     const uint32_t switch_round = round + 2 + h.random.below(4);
     arm(h, bank, switch_round);
