@@ -377,10 +377,11 @@ regression. That branch runs at full size in the measurement builds.
        record buffers full) and some windows load one graph only.
    * - ``lopsided_reconfig_d5``
      - 5
-     - Fourteen activations under the same load, distance 5 to 3 and back
-       with windows from the sustained range, random weight classes and
-       about 15% of the activation reference-valid bits cleared. The loaded
-       graph is swapped at each activation, and the last old round carries
+     - Fourteen activations under the same load, with TREADY bursts of 300
+       to 2,000 cycles. The banks go from distance 5 to 3 and back with
+       windows from the sustained range, random weight classes and about
+       15% of the activation reference-valid bits cleared. The loaded graph
+       is swapped at each activation, and the last old round carries
        measurement errors on interior plaquettes of the loaded graph. A
        final readout falls in the last old round, in the activation round
        or three rounds after it, in turn. The test fails unless every bank
