@@ -2416,9 +2416,9 @@ void lopsided_load_d5(Harness& h) {
 }
 
 // Activations under lopsided load, the loaded graph swapped at each. The
-// last round of every old epoch has measurement flips on the loaded graph,
-// so closures carry into the transition round, whose reference-valid mask
-// drops some of the carries. Final readouts fall just before, on and just
+// last round of every old epoch has measurement flips on the loaded graph
+// after a few quiet rounds, so closures carry into the transition round,
+// whose reference-valid mask drops some of the carries. Final readouts fall just before, on and just
 // after activation rounds while TREADY bursts hold the records.
 void lopsided_reconfig_d5(Harness& h) {
   power_up(h);
@@ -2459,7 +2459,10 @@ void lopsided_reconfig_d5(Harness& h) {
 
     const uint32_t switch_round = round + 2 + h.random.below(4);
     arm(h, bank, switch_round);
+
+    // quiet rounds up to the switch
     const int placement = change % 3;
+    load_one_graph(noise, graph, 0.0);
     while (round + 1 != switch_round) h.send_noisy(noise, round++, false);
     noise.force_measurement_flips(graph, flips);
     h.send_noisy(noise, round++, placement == 0);
