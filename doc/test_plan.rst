@@ -382,7 +382,8 @@ regression. That branch runs at full size in the measurement builds.
        windows from the sustained range, random weight classes and about
        15% of the activation reference-valid bits cleared. The loaded graph
        is swapped at each activation, and the last old round carries
-       measurement errors on interior plaquettes of the loaded graph. A
+       measurement errors on interior plaquettes of the loaded graph after
+       a few rounds without noise. A
        final readout falls in the last old round, in the activation round
        or three rounds after it, in turn. The test fails unless every bank
        activates and some epoch closure carries.
