@@ -2416,8 +2416,10 @@ void lopsided_load_d5(Harness& h) {
 }
 
 // Activations under lopsided load, the loaded graph swapped at each. The
-// last round of every old epoch has measurement flips on the loaded graph
-// after a few quiet rounds, so closures carry into the transition round,
+// last round of every old epoch flips one plaquette of the loaded graph
+// after two to four quiet rounds. Its bank gives that plaquette time class 0
+// and its qubits spatial classes of 1 or more, so the defect always reaches
+// the open top first and the closure carries into the transition round,
 // whose reference-valid mask drops some of the carries. Final readouts fall just before, on and just
 // after activation rounds while TREADY bursts hold the records.
 void lopsided_reconfig_d5(Harness& h) {
@@ -2431,6 +2433,8 @@ void lopsided_reconfig_d5(Harness& h) {
   const int changes = static_cast<int>(sizeof distances / sizeof distances[0]);
   int distance = 5;
   int graph = GRAPH_X;
+  int flip = -1;
+  int flipped = 0;
   uint32_t round = 9000;
 
   load_one_graph(noise, graph, rates[0]);
@@ -2440,7 +2444,6 @@ void lopsided_reconfig_d5(Harness& h) {
     wait_shadow_free(h, 300000);
 
     const int next_distance = distances[change];
-    const int smaller = next_distance < distance ? next_distance : distance;
     cqm::Bank bank = h.default_bank(next_distance, h.random.range(SUSTAIN_WINDOW_MIN[next_distance],
                                                                    h.patch.max_distance()));
     random_classes(h, bank);
@@ -2450,22 +2453,31 @@ void lopsided_reconfig_d5(Harness& h) {
         if (h.random.chance(0.15)) bank.valid_act[g][pos] = false;
     }
 
-    // interior plaquettes of the loaded graph flip in the last old round
+    // plaquette to flip at the end of the new epoch, on its loaded graph
+    const int following = change + 1 < changes ? distances[change + 1] : next_distance;
+    const int inner = following < next_distance ? following : next_distance;
     std::vector<int> interior;
     for (int pos = 0; pos < h.patch.stab_max(); pos++)
-      if (h.patch.present(graph, distance, pos) && h.patch.inside(graph, pos, smaller)) interior.push_back(pos);
-    std::vector<int> flips;
-    for (int i = 0; i < 3; i++) flips.push_back(interior[h.random.below(static_cast<uint32_t>(interior.size()))]);
+      if (h.patch.present(1 - graph, next_distance, pos) && h.patch.inside(1 - graph, pos, inner))
+        interior.push_back(pos);
+    const int next_flip = interior[h.random.below(static_cast<uint32_t>(interior.size()))];
+    bank.time_class[1 - graph][next_flip] = 0;
+    for (const Qubit& qubit : h.patch.qubits(1 - graph, next_distance, next_flip))
+      bank.spatial_class[1 - graph][h.patch.fixed_index(qubit.row, qubit.col)] = 1 + h.random.below(3);
 
-    const uint32_t switch_round = round + 2 + h.random.below(4);
+    const uint32_t switch_round = round + 3 + h.random.below(3);
     arm(h, bank, switch_round);
 
     // quiet rounds up to the switch
     const int placement = change % 3;
     load_one_graph(noise, graph, 0.0);
     while (round + 1 != switch_round) h.send_noisy(noise, round++, false);
-    noise.force_measurement_flips(graph, flips);
+    if (placement != 0 && flip >= 0) {
+      noise.force_measurement_flips(graph, {flip});
+      flipped++;
+    }
     h.send_noisy(noise, round++, placement == 0);
+    flip = next_flip;
 
     // new epoch on the other graph
     distance = next_distance;
@@ -2491,7 +2503,9 @@ void lopsided_reconfig_d5(Harness& h) {
          std::to_string(h.scoreboard.status_seen(cqm::STATUS_TRANSITION)) + " transition rounds");
   if (h.model.epoch() != changes) h.fail("expected " + std::to_string(changes) + " activations, epoch " +
                                           std::to_string(h.model.epoch()));
-  if (meter.carrying() == 0) h.fail("no epoch closure carried");
+  if (meter.carrying() < static_cast<uint64_t>(flipped))
+    h.fail(std::to_string(flipped) + " old epochs ended on a flipped plaquette, but only " +
+           std::to_string(meter.carrying()) + " closures carried");
   require_backlog(h, meter, h.patch.max_distance());
 }
 
