@@ -381,12 +381,15 @@ regression. That branch runs at full size in the measurement builds.
        to 2,000 cycles. The banks go from distance 5 to 3 and back with
        windows from the sustained range, random weight classes and about
        15% of the activation reference-valid bits cleared. The loaded graph
-       is swapped at each activation, and the last old round carries
-       measurement errors on interior plaquettes of the loaded graph after
-       a few rounds without noise. A
-       final readout falls in the last old round, in the activation round
-       or three rounds after it, in turn. The test fails unless every bank
-       activates and some epoch closure carries.
+       is swapped at each activation. After four to six rounds without
+       noise, the last old round flips one interior plaquette of the loaded
+       graph, to which the bank gives time class 0 and spatial classes of 1
+       or more on its qubits, so its epoch closure carries. A final
+       readout falls in the last old round, in the activation round or
+       three rounds after it, in turn. The test fails unless every bank
+       activates and at least half of the closures after a flip carry. The
+       others can lose the carry to an event that the window before carried
+       onto the same plaquette.
    * - ``lopsided_holes_d5``
      - 5
      - Ten bursts of rounds at 4 or 5% noise on one graph while TREADY is
