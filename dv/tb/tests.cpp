@@ -2420,8 +2420,9 @@ void lopsided_load_d5(Harness& h) {
 // after four to six quiet rounds. Its bank gives that plaquette time class 0
 // and its qubits spatial classes of 1 or more, so the defect reaches the
 // open top first and the closure carries into the transition round, whose
-// reference-valid mask drops some of the carries. Final readouts fall just before, on and just
-// after activation rounds while TREADY bursts hold the records.
+// reference-valid mask drops some of the carries. Final readouts fall just
+// before, on and just after activation rounds while TREADY bursts hold the
+// records.
 void lopsided_reconfig_d5(Harness& h) {
   power_up(h);
   h.sink.set_stall(0.3);
