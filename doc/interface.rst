@@ -459,11 +459,11 @@ carries.
 5.6 Sustained windows
 ~~~~~~~~~~~~~~~~~~~~~
 
-The decoder sustains a window ``w`` at distance ``d`` at one round per 96
-cycles when ``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE``. A bank with a
-smaller window is rejected with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in
-``cq_pkg`` (``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the
-values below.
+Validation accepts a window ``w`` at distance ``d`` when
+``SUSTAIN_WINDOW_MIN[d] <= w <= MAX_DISTANCE`` and rejects a smaller window
+with SUSTAIN. The table ``SUSTAIN_WINDOW_MIN`` in ``cq_pkg``
+(``cq_sustain_window_min`` in ``sw/include/cq_regs.h``) holds the values
+below.
 
 .. list-table:: Smallest sustained window
    :header-rows: 1
@@ -487,111 +487,23 @@ values below.
      - 15
      - 17
 
-The window ``w = d`` is inside the range at every distance. A smaller
-window is inside when normal windows of ``2w`` layers at 0.3 %
-phenomenological noise with random weight classes meet both limits below,
-and every window between it and ``d`` meets them as well.
-
-1. The longest decode of the sample takes at most ``w`` rounds (``96*w``
-   cycles). The next window then finds the engine idle, so a record waits
-   at most half of the one-window stall bound.
-2. The mean decode takes at most half of that (``48*w`` cycles).
-
-The decode time is counted in engine cycles from the first offer of the
-grow stream to the ``done`` pulse of the peel stream, for one graph. It is
-measured by ``make sustain``, which runs the engine testbench with the
-plusarg ``+sustain`` for every odd distance from 3 to 17 and every window
-from 1 to ``d``, with random weight classes and with every class 0. Each
-point decodes 200 windows up to ``d = 9``, 100 at 11 and 13 and 50 at 15
-and 17, alternating the graphs. The first decode after reset is left out,
-because it waits for the support table sweep.
-
-The figures below are in cycles, for random weight classes, as measured by
-``make sustain``. A one-graph sample cannot bound the top level, which
-waits for both graphs, so no window below ``d`` is admitted. The table
-shows the window ``d - 1`` for each distance.
-
-.. list-table:: Decode cycles with random weight classes
-   :header-rows: 1
-
-   * - Distance
-     - Mean, w = d
-     - Longest, w = d
-     - 96*d
-     - Mean, w = d - 1
-     - Longest, w = d - 1
-     - 96*(d - 1)
-     - Class 0 down to
-   * - 3
-     - 47.4
-     - 339
-     - 288
-     - 33.6
-     - 392
-     - 192
-     - 2
-   * - 5
-     - 119.5
-     - 525
-     - 480
-     - 103.6
-     - 404
-     - 384
-     - 2
-   * - 7
-     - 219.4
-     - 792
-     - 672
-     - 199.0
-     - 690
-     - 576
-     - 3
-   * - 9
-     - 330.7
-     - 794
-     - 864
-     - 316.9
-     - 830
-     - 768
-     - 2
-   * - 11
-     - 437.3
-     - 827
-     - 1,056
-     - 422.5
-     - 850
-     - 960
-     - 4
-   * - 13
-     - 685.3
-     - 1,314
-     - 1,248
-     - 623.4
-     - 1,264
-     - 1,152
-     - 6
-   * - 15
-     - 900.9
-     - 1,660
-     - 1,440
-     - 903.1
-     - 1,628
-     - 1,344
-     - 4
-   * - 17
-     - 1,412.9
-     - 2,179
-     - 1,632
-     - 1,363.1
-     - 2,392
-     - 1,536
-     - 4
-
-With every weight class 0 the limits hold down to the window in the last
-column, so the range is set by the random classes. With random classes the
-window ``w = d`` misses the limits at d = 3, 5, 7, 13, 15 and 17 and meets
-them at 9 and 11. The whole table must be derived again whenever the engine
-changes.
+The range is meant to hold the windows at which the whole block, at one
+round per 96 cycles and 0.3 % phenomenological noise with random weight
+classes, drops no round and keeps every record within one window. The
+stall of a record is counted from the acceptance of the last round of its
+window (for an epoch closure, of the first round of the next epoch) to its
+last beat, less the cycles with ``m_axis_tready`` low. Its bound is ``2w``
+rounds of 96 cycles of its epoch, or of the closed epoch for the first
+window after a closure when that is longer. The range is measured at the ports by ``make
+sustain-sweep``, which runs four banks with random spatial and time classes
+for 2,000 rounds at ``w = d`` for every odd ``d`` from 3 to 17, and by
+``make sustain-top``, which runs four such banks at d = 15 and 17 and four
+at d = 15 with random spatial classes and every time class 0 for 2,400
+rounds. A window below the distance cannot be armed, so the range starts
+at ``w = d``. The window ``w = d`` drops no round at any distance in these
+runs, but with random classes it misses the stall bound at d = 15 and 17
+and in one bank at d = 7 (Known Issues section 2). The figures are given
+in Measured Results section 2.
 
 6 Register Map
 --------------

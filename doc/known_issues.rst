@@ -27,13 +27,13 @@ The issues are summarized in the table below.
      - Kind
      - Effect on records
    * - 2
-     - Stall bound missed with random weight classes in epochs of
-       d = 13 and 15 of ``reconfig_d17`` (``make reconfig``,
-       ``MAX_DISTANCE`` 17)
+     - Stall bound missed with random weight classes at d = 15 and 17
+       (``make sustain-top``, ``make sustain-sweep``, ``make reconfig``,
+       ``make throughput``) and in one bank at d = 7
      - missed target
      - late records
    * - 3
-     - Sustained window range limited to ``w >= d`` but for d = 11
+     - Sustained window range limited to ``w >= d``
      - feature limited
      - none
    * - 4
@@ -113,50 +113,78 @@ The issues are summarized in the table below.
      - Mutant m15 of the toggle arbiter of ``cq_frame`` survives
      - verification scope
      - none
+   * - 32
+     - ``make sta`` fails on hold at SRAM macro inputs before layout
+     - sign-off check
+     - none
 
-2 Decodes with random weight classes
-------------------------------------
+2 Output stall with random weight classes
+-----------------------------------------
 
-Decodes with random weight classes are slow. A class-3 edge needs eight
-half-steps, and at d = 17 the mean decode of a w = 17 window with random
-classes is 1,412.9 cycles against 1,632 (``make sustain``, d = 17 only),
-which leaves 13.4 % of room, while the longest decode of the sample takes
-2,179 cycles. Such a configuration keeps up on average only, and the mean
-stays above the design aim of 80 % of the window (1,305.6 cycles).
+With random weight classes the decoder keeps up at every distance without
+dropping a round, but at d = 15 and 17 records can wait longer than one
+window. ``make sustain-top`` runs each bank below for 2,400 rounds at one
+round per 96 cycles and 0.3 % phenomenological noise, with every record
+compared with the model. Its figures are listed below, per kind of bank.
 
-The output stall bound can then be missed. ``stall_smallest_window_d17``
-of ``make test`` passes, with the worst record at 2,554 cycles against
-3,264. ``reconfig_d17`` of ``make reconfig`` has 20 of 3,795 records over
-the bound, in epochs of d = 13 and 15 with windows of the distance (2 and
-18 records), worst 3,381 cycles against 2,880, so ``make reconfig`` fails.
-The root hints brought this down from 23 records and 3,521 cycles. Nothing
-is lost, duplicated or misordered, and ``window_sweep_d5`` and
-``reconfig_d5`` pass. The misses of this run were not traced. The one
-miss that was traced, in an earlier sequence of activations, was the
-closure of a d = 3 epoch, held 139 cycles over its bound of 576 cycles. It
-became decodable while the final-readout window of the d = 15 epoch before
-it was still being decoded, and it was the second window after a closure,
-so it did not take the bound of the closed epoch. Its commit also waited 65
-cycles for a frame buffer. No wait in that sequence was a design fault,
-because the windows are decoded one at a time in order.
+.. list-table:: Stall bound with random weight classes (``make sustain-top``)
+   :header-rows: 1
+   :widths: 34 16 26 24
 
-The arms of ``reconfig_d17`` and ``reconfig_d5`` are drawn from a random
-stream of their own, apart from the stream of TREADY, the idle input pins
-and the packet jitter, so every revision runs the same activations and
-records.
+   * - Banks (four each)
+     - Passing
+     - Records over the bound
+     - Worst stall against the bound
+   * - d = w = 17, spatial and time classes random
+     - 0 of 4
+     - 80 to 649 of 2,400
+     - 5,544 against 3,264
+   * - d = w = 15, spatial and time classes random
+     - 2 of 4
+     - 0 to 12 of 2,400
+     - 3,087 against 2,880
+   * - d = w = 15, spatial classes random, time classes 0
+     - 0 of 4
+     - 81 to 1,166 of 2,400
+     - 8,296 against 2,880
+
+No round was dropped in any of these runs, the largest backlog was 114
+rounds, and every record was bit-exact. ``make sustain-sweep`` (four banks
+of both kinds of class random at ``w = d``, 2,000 rounds each) passes every
+bank at d = 3, 5, 9, 11 and 13, three of four at 7 and 15 and none at 17.
+At d = 7 one bank has 7 records over the bound (worst 1,483 against 1,344
+cycles), at 15 one bank 90 (worst 5,182 against 2,880), and at 17 the banks
+have 27 to 864 (worst 6,474 against 3,264). ``reconfig_d17`` of ``make
+reconfig`` has 9 of 3,795 records over the bound, all in epochs of d = 15
+(worst 3,369 against 2,880), so ``make reconfig`` fails, and ``make
+throughput`` fails on its run of bank 0 of ``sustain_classes_d17``.
+Nothing is lost, duplicated or misordered.
+
+The two graphs decode the windows on their own, one at most one window
+ahead of the other. In bank 0 at d = 17 graph Z decodes a window in 1,513
+cycles on average and then waits 138 cycles before its next, and graph X
+decodes in 1,441 and waits 202 (the per-graph lines of the
+``sustain_classes_d17`` log). A graph that is a window ahead must wait for
+the other, and the window after next is formed only when the oldest window
+is released, because its new slices need the ring room that the oldest
+holds, and their copy takes about 100 cycles. The mean time per window is
+therefore 1,649 cycles against the 1,632 cycles of 17 rounds, a backlog of
+60 to 100 rounds builds up, and records of the slowest windows wait past
+the bound. A ring of ``4*MAX_DISTANCE`` slices, which would let the window
+after next be copied and formed while the oldest is still decoded, was not
+built. The single miss at d = 7 is one decode of more than a window.
 
 3 Sustained window range
 ------------------------
 
-Because of the same tails, the sustained range holds only windows of at
-least the distance, apart from the window 10 at d = 11
-(``SUSTAIN_WINDOW_MIN``, interface section 5.6). With random classes the
-window of the distance itself misses the limits of that section at d = 3,
-5, 7, 13, 15 and 17 and meets them at 9 and 11 (``make sustain``). At
-d = 17 the mean decode takes 1,412.9 cycles, 87 % of the window of 1,632
-cycles against a design aim of 80 %, and the longest 2,179. With every
-weight class 0 the rule would admit windows down to 2 to 6, depending on
-the distance.
+Validation admits only windows of at least the distance
+(``SUSTAIN_WINDOW_MIN``, interface section 5.6). A window below the
+distance cannot be armed through the ports, so no top-level figure exists
+for it. ``make sustain``, which times one graph alone in the engine
+testbench, left no room below the distance at d = 15 and 17, and a sample
+of one graph does not bound the top level, which decodes both. With random
+weight classes even ``w = d`` misses the stall bound at d = 15 and 17, as
+given in section 2.
 
 4 Root table rate and size
 --------------------------
@@ -229,22 +257,24 @@ least room of all tasks on a slow or busy machine.
 7 Layout of cq_grow and cq_uf
 -----------------------------
 
-Layout passes for ``cq_status``, ``cq_window``, ``cq_graph``, ``cq_frame``
-and ``cq_peel`` of the reduced build on an earlier revision, and for
-``cq_egress`` and ``cq_cfg`` on this one, with the ports gated by
-``rst_n`` (``make pnr UNIT=<name>``). ``cq_ingress``, which also gained the
-run pieces of the descriptor queue, now ends with -0.131 ns of setup slack
-at the slow corner and -0.148 and -0.101 ns of hold slack at the slow and
-fast corners, with no router violation (10,714 cells, 35 minutes on two
-threads). It skips the timing repair of global routing, as described
-below. A second run, with the port delays of the unit taken from a
-register of its own clock tree after clock tree synthesis (a flow setting
-that is not part of this revision), ended with -0.182 ns of setup slack and
--0.096 and -0.103 ns of hold slack. The failing paths were not traced to
-the RTL. ``cq_grow`` and
-``cq_uf``, each about 167,000 cells at ``MAX_DISTANCE`` 5, are not laid
-out, so ``make pnr`` fails. Each had two runs on an earlier revision, and
-neither layout reached the final report.
+Layout passes for ``cq_cfg``, ``cq_window`` and ``cq_frame`` on this
+revision, for ``cq_egress`` with the ports gated by ``rst_n``, and for
+``cq_status``, ``cq_graph`` and ``cq_peel`` of the reduced build on earlier
+revisions (``make pnr UNIT=<name>``, ``syn/README.rst`` section 4).
+``cq_ingress``, which also gained the run pieces of the descriptor queue,
+ends with -0.131 ns of setup slack at the slow corner and -0.148 and
+-0.101 ns of hold slack at the slow and fast corners, with no router
+violation (10,714 cells, 35 minutes on two threads). It skips the timing
+repair of global routing, as described below. A second run, with the port
+delays of the unit taken from a register of its own clock tree after clock
+tree synthesis (a flow setting that is not part of this revision), ended
+with -0.182 ns of setup slack and -0.096 and -0.103 ns of hold slack. The
+failing paths were not traced to the RTL. ``cq_grow`` and ``cq_uf``, each
+about 167,000 cells at ``MAX_DISTANCE`` 5, are not laid out, so ``make
+pnr`` fails. Each had two runs on an earlier revision, and neither layout
+reached the final report. The layout check now also reads the SRAM access
+slack of each unit, which the reports of the units laid out on earlier
+revisions do not hold, so their rows stand until each is laid out again.
 
 The best figures are those of the second runs, on a 30 % core at a
 placement density of 0.40 with 15 % of each routing layer kept free in
@@ -503,3 +533,19 @@ the bench ``top_d5``). The cause is likely that no test now offers toggles
 of both graphs in two cycles in a row, which was not checked. The row is
 kept as a known survivor, so ``make mutants`` reports it without failing,
 until a test with that contention kills it.
+
+32 Hold at Macro Inputs before Layout
+-------------------------------------
+
+``make sta`` fails on negative hold slack at either corner, and before
+layout every build with SRAM macros has it. The address, data and enable
+pins of each macro are driven straight from registers, and with ideal
+clocks and no hold repair the register delay is shorter than the hold time
+of the macro. On the reduced build (``make sta CQ_DISTANCE=5
+FLOW_VARIANT=d5``) the worst hold slack is -0.666 ns at the slow corner and
+-0.239 ns at the fast corner, with 1,221 failing endpoints at each, all of
+them macro inputs. The layout flow repairs hold after clock tree synthesis
+and checks it again. Of the units with macros only ``cq_ingress`` has been
+laid out, and it still ends with -0.148 and -0.101 ns of hold slack (known
+issue 7). The check is kept strict, and ``make sta`` fails until the
+netlist carries hold delay at the macro inputs.
