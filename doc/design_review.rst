@@ -920,7 +920,10 @@ architecture before the RTL was written.
      - The pointer counts decodes and moves on the delayed ``done``, and
        both counts of a buffer are cleared when it takes its first commit
        round.
-     - ``make sustain-top``, ``cq_frame_check``
+     - ``peel_after_commit``, ``toggle_to_pointer`` and
+       ``release_within_count`` of ``cq_frame_check``, the ``frame_order``
+       proof with independent engines, the ``lopsided_*`` top-level tests
+       and ``make sustain-top``
    * - 81
      - An entry that keeps only whether its commit rounds were all sent
        starts them again when the second graph dispatches it while the
@@ -928,7 +931,9 @@ architecture before the RTL was written.
      - major
      - The entry keeps a dispatched and a finished bit per graph and a
        commit-started bit, and only the first dispatch starts the rounds.
-     - ``cq_window_check``, top-level tests with TREADY low
+     - ``commit_start_once``, ``release_after_both`` and
+       ``one_window_ahead`` of ``cq_window_check``, and
+       ``lopsided_load_d5`` with long TREADY-low bursts
    * - 82
      - Release during peeling counts every commit layer once the stream
        has ended and no tree is in flight, which leaves out a defect whose

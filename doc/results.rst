@@ -104,7 +104,33 @@ reconfiguration targets are listed below.
      - no overrun
      - 0 rounds dropped, 20,000 records bit-exact, largest backlog 41
        rounds
-     - ``make throughput``
+     - ``make throughput`` (``throughput_d17``)
+   * - Bank 0 of ``sustain_classes_d17``, d = w = 17, 0.3 %, random
+       spatial and time classes, 2,400 rounds
+     - no overrun, no record over one window
+     - 0 rounds dropped, 2,400 records bit-exact, 649 records over the
+       bound of 3,264 cycles, worst 5,544, largest backlog 89 rounds
+       (known issue 2), so ``make throughput`` fails
+     - ``make throughput`` (second run)
+   * - Four banks each at d = w = 17 and d = w = 15 with random spatial
+       and time classes, and four at d = w = 15 with random spatial
+       classes and time class 0, 0.3 %, 2,400 rounds
+     - no overrun, no record over one window
+     - 0 rounds dropped in every bank and every record bit-exact. Banks
+       passing: 0 of 4 at d = 17 (80 to 649 records over, worst 5,544
+       against 3,264), 2 of 4 at d = 15 (0 to 12 over, worst 3,087
+       against 2,880), 0 of 4 at d = 15 with time class 0 (81 to 1,166
+       over, worst 8,296). Largest backlog 114 rounds (known issue 2)
+     - ``make sustain-top``
+   * - Four banks at ``w = d`` for every odd d from 3 to 17, random
+       spatial and time classes, 0.3 %, 2,000 rounds
+     - no overrun, no record over one window
+     - 0 rounds dropped and every record bit-exact. Banks passing: 4 of
+       4 at d = 3, 5, 9, 11 and 13, 3 of 4 at 7 (7 records over, worst
+       1,483 against 1,344) and at 15 (90 over, worst 5,182 against
+       2,880), 0 of 4 at 17 (27 to 864 over, worst 6,474 against 3,264).
+       ``w = d - 1`` is rejected with SUSTAIN and not run
+     - ``make sustain-sweep``
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile, reset default
        bank (every weight class 0)
      - 600 cycles
@@ -130,14 +156,14 @@ reconfiguration targets are listed below.
      - ``make accuracy``
    * - 200 random reconfigurations at d = 3 and 5
      - no lost, duplicated or misordered record, stall at most one window
-     - none lost in 3,211 records, none over the stall bound, worst 456
+     - none lost in 3,211 records, none over the stall bound, worst 457
        cycles against 576
      - ``reconfig_d5`` of ``make reconfig``
    * - 200 random reconfigurations at ``MAX_DISTANCE`` 17, every odd d
      - the same
-     - none lost in 3,795 records, every reason code drawn, 20 records
-       over the stall bound (known issue 2), worst 3,381 cycles against
-       2,880, so ``make reconfig`` fails
+     - none lost in 3,795 records, every reason code drawn, 9 records
+       over the stall bound, all in epochs of d = 15 (known issue 2),
+       worst 3,369 cycles against 2,880, so ``make reconfig`` fails
      - ``reconfig_d17`` of ``make reconfig``
 
 3 Verification
