@@ -321,7 +321,7 @@ correction moved to another edge of the same defect or lost.
 The two variables are declared with plain signed types. The ``gate_elab``
 check of ``make gate`` runs the seven tests on the design as slang
 elaborates it and passes. On the netlist of this revision the three checks
-of ``make gate`` pass, ``gate_d3`` with 275 records bit-exact with the
+of ``make gate`` pass, ``gate_d3`` with 326 records bit-exact with the
 model.
 
 ``make lint``, and so ``.ci/run``, ends with the select check (``make

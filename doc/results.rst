@@ -17,9 +17,9 @@ target is listed there as well.
 Each figure is of the commit listed below. Where the commit checked out
 for a run is not recorded, the commit given is the first with the RTL that
 the run used, or the commit that entered the figure, as the last column
-says. The RTL of this revision is that of commit a4baa59, which
-added the root hints. From commit c84b337 until c24a17d the RTL differed
-only in ``SUSTAIN_WINDOW_MIN``, which admitted the window 10 at d = 11.
+says. The RTL of this revision is that of commit 1816de0, which added the
+window queue and the peel pointers of ``cq_frame``. The commits after it
+change the testbench, scripts outside the build and documents.
 
 .. list-table:: Revision of each figure
    :header-rows: 1
@@ -28,33 +28,30 @@ only in ``SUSTAIN_WINDOW_MIN``, which admitted the window 10 at d = 11.
    * - Figures
      - Revision
      - Basis
-   * - ``make throughput``, ``make accuracy`` and ``make reconfig``
-       (section 2)
-     - c84b337
-     - RTL of the run, commit checked out not recorded
-   * - ``make latency``, ``make profile``, ``make sustain`` and ``make sta
-       FLOW_VARIANT=units`` at full size (sections 2, 4 and 5)
+   * - ``make throughput``, ``make latency``, ``make accuracy``, ``make
+       reconfig``, ``make sustain-top`` and ``make sustain-sweep``
+       (section 2), ``make sta FLOW_VARIANT=units`` at full size and
+       ``make gate`` (sections 5 and 6)
+     - 1816de0
+     - clean clone of that commit
+   * - Tests, mutants, proofs, coverage and the wall time of the
+       eight-core ``.ci/run`` (section 3)
+     - adaf4ab
+     - clean clone with an empty HOME, RTL of 1816de0
+   * - ``make profile`` and ``make sustain`` (section 4)
      - a4baa59
-     - RTL of the run, commit checked out not recorded
+     - RTL of the run, commit checked out not recorded. The engines have
+       not changed since
    * - ``make accuracy-long`` (section 2)
      - 64d151f
      - entered there, model alone. The model has changed since in its
        window plan, its status registers and its self-tests
-   * - Tests, mutants, proofs, ``random_start_d17``,
-       ``start_after_reset_d17``, the RAM wrapper bench and the wall time
-       of the eight-core ``.ci/run`` (sections 3 and 4)
-     - 1b4058d
-     - the ``.ci/run``, whose known failures and mutant table are those of
-       1b4058d to e29bb0f, which differ in documents only
-   * - Line, branch and cover point coverage (section 3)
-     - 68e8232
-     - entered with the coverage report, RTL of a4baa59
    * - Table of the revision with root hints (section 3)
      - 97a9a5e
      - RTL of a4baa59 with the benches, harnesses and mutant rows of
        97a9a5e. The first formal run preceded the harness of 832f50f
-   * - Task times of the root table proofs, the earlier ``.ci/run``
-       times and ``make gate`` (sections 3 and 6)
+   * - Task times of the root table proofs and the earlier ``.ci/run``
+       times (section 3)
      - c10188e
      - RTL, model and testbench of release 1.0
    * - Runs from the start seeds 1001, 2002 and 3003, and the shape and
@@ -134,8 +131,8 @@ reconfiguration targets are listed below.
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile, reset default
        bank (every weight class 0)
      - 600 cycles
-     - 587 cycles over 10,196 windows (mean 398.7, max 687). Median and
-       99.9th percentile of the parts: until dispatch 21 and 29, growth
+     - 588 cycles over 10,196 windows (mean 399.7, max 688). Median and
+       99.9th percentile of the parts: until dispatch 22 and 30, growth
        118 and 269, peeling 120 and 214, record output after the last
        peel 136 and 181
      - ``make latency``
@@ -183,13 +180,13 @@ the SRAM macro models.
      - Make target
    * - Unit and top-level tests
      - all pass
-     - 154 passed, 0 failed, ``uf_hint_rate_d17`` listed as a known
-       failure (known issue 4), in 21 minutes with four slots in the
+     - 159 passed, 0 failed, ``uf_hint_rate_d17`` listed as a known
+       failure (known issue 4), in 19 minutes with four slots in the
        eight-core ``.ci/run``
      - ``make test``
    * - Line and branch coverage of the shipped files
      - 90 %, every cover point hit
-     - 96.0 % of lines and 97.5 % of branches in total, 65 of 65 cover
+     - 96.1 % of lines and 97.6 % of branches in total, 65 of 65 cover
        points hit, one of them a bench point of the root table bench
        (test plan section 4). Three files are below 90 %:
        ``cq_ingress_events`` (39.3 % of lines, 64.2 % of branches),
@@ -199,28 +196,29 @@ the SRAM macro models.
      - ``make coverage``
    * - Mutants killed
      - every row killed, at most two waived
-     - 99 enabled rows in the eight-core ``.ci/run``: 82 killed, 14
+     - 104 enabled rows in the eight-core ``.ci/run``: 87 killed, 14
        proved equivalent (eqy or a miter from reset), m93 and m115 waived
-       (known issue 13), and m15 surviving, since listed as a known
-       survivor (known issue 31). m29 retired with its line. 85 core-minutes
-       with four copies
+       (known issue 13), and m15 a known survivor (known issue 31). m25
+       and m29 retired with their lines. 96 core-minutes with four
+       copies
      - ``make mutants``
    * - Formal proofs (record order, epoch switch, root table, graph)
      - all pass
-     - 22 of 22 tasks pass in the eight-core ``.ci/run`` (7 minutes, 9
+     - 22 of 22 tasks pass in the eight-core ``.ci/run`` (8 minutes, 10
        core-minutes). The root table check from reset takes
-       85 s and its cover 45 s of their 600 s limit, the forest check
-       100 s and its cover 18 s of 1,200 s. The proofs of the root table
+       236 s and its cover 108 s of their 600 s limit, the forest check
+       252 s and its cover 30 s of 1,200 s, on a machine shared with
+       the full-size synthesis. The proofs of the root table
        are bounded or rest on a condition checked in simulation (known
        issues 5 and 24)
      - ``make formal``
    * - CPU time and wall time of ``.ci/run``
      - 180 core-minutes, two cores within 120 minutes, 30 minutes as the
        aim on eight cores
-     - This revision on eight cores shared with two layouts of two cores
-       each: 29 minutes and 138 core-minutes (mutants 86, regression 41,
-       formal 9, lint and elaboration 2.4), the mutants with one survivor,
-       m15, before it was listed as a known survivor. Release revision on eight cores
+     - This revision on eight cores shared with the full-size
+       ``make sta``, ``make gate`` and ``make latency``: 28 minutes and 154
+       core-minutes (mutants 96, regression 45, formal 10, lint and
+       elaboration 2.8). Release revision on eight cores
        with no other job: 14 minutes and 109 core-minutes (mutants 70 with four copies, regression 32 with
        four slots, formal 6.5, lint and elaboration 1.3). Earlier, on the
        same RTL and testbench: 19 minutes and 146 core-minutes on eight
@@ -293,43 +291,6 @@ MUTANT_JOBS=2 MUTANT_IDS=m97`` and killed again by
      - passes as the control run of the mutant run, 12 s
      - ``make mutants``
 
-
-The revision with the peel pointers changed ``cq_frame`` so that a new
-decode is taken as soon as its buffer is free, and added
-``cq_frame_release``. It was run with the lock-step ``cq_window``, so
-the top-level tests do not reach a graph that runs a window ahead. That
-case is covered by the ``frame_order`` proof alone. Coverage, the gate
-tests, the measurement targets and the other proofs were not run again on
-it. The mutant run was ``make mutants MUTANT_JOBS=3 MUTANT_IDS="m15 m28
-m120 m121 m122"``, with the tests of m120 to m122 named by hand.
-
-.. list-table:: Revision with peel pointers
-   :header-rows: 1
-   :widths: 30 22 26 22
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - Lint and elaboration
-     - pass
-     - pass
-     - ``make lint``, ``make elab``
-   * - Regression
-     - all pass
-     - 154 passed, 0 failed, in 862 s with three slots
-     - ``make test``
-   * - ``frame_order``
-     - all tasks pass
-     - k-induction at k = 10 passes in 30 s (d 3) and 73 s (d 5), and
-       the cover reaches ``frames_apart`` at step 22
-     - ``make -C formal frame_order``
-   * - Mutant rows m120 to m122, m28 and m15
-     - every new row killed
-     - m120 and m122 killed by ``reject_reasons_d5``, m121 by
-       ``registers_d5``, m28 killed again, m15 a known survivor (known
-       issue 31). 17.8 core-minutes in 540 s with three copies
-     - ``make mutants``
 
 4 Engine
 --------
@@ -467,14 +428,22 @@ unit.
      - Make target
    * - Worst setup slack at 96 MHz before placement, slow and fast
        corners
-     - positive, 20 % slack on SRAM paths, 1.0 ns on other paths
-     - Full size: 2.208 ns and 4.112 ns, no failing endpoint, no endpoint
-       below 1.0 ns outside SRAM paths, SRAM paths 2.790 ns from a macro
-       and 9.188 ns to one, with no cell in front of a macro pin. The worst path runs in ``cq_uf`` from the
-       commit stage into the found register of a side, with 41 cells of
-       logic. ``MAX_DISTANCE`` 5, on the revision with the round table in
-       a RAM: 2.25 ns and 5.18 ns, no endpoint below 1.0 ns outside SRAM
-       paths, SRAM paths 4.94 ns
+     - positive, 20 % slack on SRAM paths
+     - Full size: 1.385 ns and 4.112 ns, no failing endpoint, SRAM paths
+       2.790 ns from a macro and 9.188 ns to one at the slow corner
+       (7.606 and 9.866 ns fast). The worst path runs in ``cq_uf`` of
+       graph Z from the table head into the assignment register of an
+       entry, with 43 cells of logic. ``MAX_DISTANCE`` 5, RTL of commit
+       c24a17d: 2.665 ns and 4.108 ns, SRAM paths 4.943 ns from a macro
+       and 9.246 ns to one
+     - ``make sta FLOW_VARIANT=units``, ``make sta CQ_DISTANCE=5
+       FLOW_VARIANT=d5``
+   * - Worst hold slack before placement, slow and fast corners
+     - not negative
+     - Full size: -0.666 ns and -0.239 ns, 11,657 and 11,612 failing
+       endpoints, every one an SRAM macro input, so ``make sta`` fails
+       (known issue 32). ``MAX_DISTANCE`` 5: -0.666 and -0.239 ns, 1,221
+       failing endpoints at each corner, all macro inputs
      - ``make sta FLOW_VARIANT=units``, ``make sta CQ_DISTANCE=5
        FLOW_VARIANT=d5``
    * - Paths from an input port to an output port
@@ -484,10 +453,10 @@ unit.
      - ``make sta``
    * - Size at full size
      - none
-     - 1,767,598 cells as synthesized, 1,097,931 without synthesis
-       buffers, 17.04 mm2 of standard cells after fanout buffering and
-       40.15 mm2 of SRAM macros, 68 minutes for synthesis and timing on two
-       cores. One root table with the walker pool alone: 226,058 generic
+     - 1,787,346 cells as synthesized, 1,108,895 without synthesis
+       buffers, 1,274,456 after fanout buffering, 17.22 mm2 of standard
+       cells and 40.15 mm2 of SRAM macros, 41 minutes of synthesis and 36
+       of timing on two cores of a shared machine. One root table with the walker pool alone: 226,058 generic
        cells and 18,201 flops (known issue 4). One growth unit: 67,917
        generic cells and 23,127 flops. ``syn/README.rst`` section 3.1
        gives each unit of the release
@@ -511,14 +480,15 @@ below.
    * - Layout at 96 MHz, ``MAX_DISTANCE`` 5, unit by unit
      - every net routed, no router DRC violation, no negative setup or
        hold slack at the slow and fast corners
-     - With the ports gated by ``rst_n``, ``cq_egress`` and ``cq_cfg`` pass (WNS 3.461 and
-       1.355 ns slow, 3.903 and 3.061 ns fast, worst hold 0.196 and 0.196
-       ns, no DRC violation), and ``cq_ingress`` fails with -0.131 ns of
+     - On this revision ``cq_cfg``, ``cq_window`` and ``cq_frame`` pass
+       (WNS 1.355, 2.385 and 2.446 ns slow, 3.061, 3.464 and 3.468 ns
+       fast, worst hold 0.196, 0.187 and 0.153 ns, no DRC violation). With
+       the ports gated by ``rst_n``, ``cq_egress`` passes (WNS 3.461 ns
+       slow, 3.903 ns fast, worst hold 0.196 ns), and ``cq_ingress`` fails with -0.131 ns of
        setup slack slow and -0.148 and -0.101 ns of hold slack, no DRC
        violation (known issue 7). On the release, ``cq_status``,
-       ``cq_window``, ``cq_graph``, ``cq_frame`` and ``cq_peel`` passed
-       (WNS 1.058, 2.515, 2.464, 2.374 and 1.685 ns slow, worst hold 0.193,
-       0.188, 0.189, 0.165 and 0.172 ns). ``cq_grow`` and ``cq_uf`` are not
+       ``cq_graph`` and ``cq_peel`` passed (WNS 1.058, 2.464 and 1.685 ns
+       slow, worst hold 0.193, 0.189 and 0.172 ns). ``cq_grow`` and ``cq_uf`` are not
        laid out. In their second runs on the release detailed routing of
        ``cq_grow`` ended with no violation but setup and hold failed after
        global routing (-1.86 and -0.49 ns), and ``cq_uf`` left 80,005
@@ -527,15 +497,15 @@ below.
      - ``make pnr UNIT=<name>``
    * - Gate-level checks of the reduced-build netlist
      - control outputs known after reset, one top-level test passes
-     - On the netlist of the release RTL (synthesized by ``make synth
-       CQ_DISTANCE=5 FLOW_VARIANT=d5`` in 20 minutes) all three checks
-       pass. ``gate_elab``: seven tests pass, compile 272 s.
-       ``gate_reset``: every control output known for 3,000 cycles after
-       reset, compile 64 s, run 284 s. ``gate_d3``: 275 records bit-exact
-       with the model over 17,649 cycles with backpressure, compile
-       1,321 s, run 5 s. The whole target took 2,008 s and needs about
-       8 GB of free memory, with peaks of 7.3 GB in the flattening, 7.0 GB
-       in the Verilator conversion and 7.6 GB in the Icarus run of
-       ``gate_reset`` (known issue 8 gives the front-end fault that
+     - On the netlist of this revision, which ``make gate`` synthesized
+       again from its sources, all three checks pass. ``gate_elab``:
+       seven tests pass, compile 276 s. ``gate_reset``: every control
+       output known for 3,000 cycles after reset, compile 86 s, run 435 s.
+       ``gate_d3``: 326 records bit-exact with the model over 19,597
+       cycles with backpressure, compile 1,166 s, run 8 s. On the release
+       netlist the target needed about 8 GB of free memory, with peaks of
+       7.3 GB in the flattening, 7.0 GB in the Verilator conversion and
+       7.6 GB in the Icarus run of ``gate_reset``. The peaks were not
+       measured again (known issue 8 gives the front-end fault that
        ``gate_elab`` guards)
      - ``make gate``
