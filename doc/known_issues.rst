@@ -73,7 +73,7 @@ The issues are summarized in the table below.
      - verification scope
      - none
    * - 15
-     - Four RAM wrappers under half of their macros
+     - Three RAM wrappers under half of their macros
      - area
      - none
    * - 16
@@ -418,10 +418,11 @@ builds only.
 15 Macro fill
 -------------
 
-Four RAM wrappers fill less than half of their macros at ``MAX_DISTANCE`` 17
-(``syn/README.rst`` section 3.2): the ring of ``cq_window`` (48 %), the round table of ``cq_frame`` (24
-%), the time-edge support banks (41 %) and the fusion store parts of
-``cq_grow`` (47 %).
+Three RAM wrappers fill less than half of their macros at ``MAX_DISTANCE``
+17 (``syn/README.rst`` section 3.2): the round table of ``cq_frame``
+(24 %), the time-edge support banks (41 %) and the fusion store parts of
+``cq_grow`` (47 %). The ring of ``cq_window``, which filled 48 % of its
+five macros at 34 words, fills 72 % at the 51 words of this revision.
 
 16 Round table read queue
 -------------------------
