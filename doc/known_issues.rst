@@ -174,6 +174,29 @@ the bound. A ring of ``4*MAX_DISTANCE`` slices, which would let the window
 after next be copied and formed while the oldest is still decoded, was not
 built. The single miss at d = 7 is one decode of more than a window.
 
+The four banks of ``sustain_classes_d17`` ran on three revisions of the
+window unit, as listed below.
+
+.. list-table:: Banks of sustain_classes_d17 by revision
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Window unit
+     - Dropped rounds
+     - Records over the bound, worst stall
+   * - ring of ``2*MAX_DISTANCE`` slices, graphs in lock step (commit
+       c24a17d)
+     - 971 to 1,367 in every bank
+     - 2,000 to 2,261, worst 69,666
+   * - ring of ``3*MAX_DISTANCE`` slices, graphs in lock step (commit
+       9165223)
+     - 914 in bank 0, none in the others
+     - 590 to 1,968, worst 42,720
+   * - ring of ``3*MAX_DISTANCE`` slices and the window queue (commit
+       1816de0)
+     - none
+     - 80 to 649, worst 5,544
+
 3 Sustained window range
 ------------------------
 
