@@ -489,21 +489,21 @@ below.
 
 The range is meant to hold the windows at which the whole block, at one
 round per 96 cycles and 0.3 % phenomenological noise with random weight
-classes, drops no round and keeps every record within one window. The
-stall of a record is counted from the acceptance of the last round of its
-window (for an epoch closure, of the first round of the next epoch) to its
-last beat, less the cycles with ``m_axis_tready`` low. Its bound is ``2w``
+classes, drops no round and keeps every record within one window. The stall
+of a record is counted from the acceptance of the last round of its window
+(for an epoch closure, of the first round of the next epoch) to its last
+beat, less the cycles with ``m_axis_tready`` low. Its bound is ``2w``
 rounds of 96 cycles of its epoch, or of the closed epoch for the first
-window after a closure when that is longer. The range is measured at the ports by ``make
-sustain-sweep``, which runs four banks with random spatial and time classes
-for 2,000 rounds at ``w = d`` for every odd ``d`` from 3 to 17, and by
-``make sustain-top``, which runs four such banks at d = 15 and 17 and four
-at d = 15 with random spatial classes and every time class 0 for 2,400
-rounds. A window below the distance cannot be armed, so the range starts
-at ``w = d``. The window ``w = d`` drops no round at any distance in these
-runs, but with random classes it misses the stall bound at d = 15 and 17
-and in one bank at d = 7 (Known Issues section 2). The figures are given
-in Measured Results section 2.
+window after a closure when that is longer. The range is measured at the
+ports by ``make sustain-sweep``, which runs four banks with random spatial
+and time classes for 2,000 rounds at ``w = d`` for every odd ``d`` from 3
+to 17, and by ``make sustain-top``, which runs four such banks at d = 15
+and 17 and four at d = 15 with random spatial classes and every time class
+0 for 2,400 rounds. A window below the distance cannot be armed, so the
+range starts at ``w = d``. The window ``w = d`` drops no round at any
+distance in these runs, but with random classes it misses the stall bound
+at d = 15 and 17 and in one bank at d = 7 (Known Issues section 2). The
+figures are given in Measured Results section 2.
 
 6 Register Map
 --------------
@@ -665,8 +665,8 @@ The registers are listed below. Access types are RO (read only), RW, WO
 
 ``ARM_STATUS`` reads 0x00000200 after reset, because bank 0 is active and
 therefore locked. Counters wrap at ``2**32``. Bits that no field names, in
-a register or in the geometry word of a bank, read zero and ignore writes. Backlog and commit latency are
-defined in section 6.4.
+a register or in the geometry word of a bank, read zero and ignore writes.
+Backlog and commit latency are defined in section 6.4.
 
 6.3 Bank layout
 ~~~~~~~~~~~~~~~
@@ -858,17 +858,17 @@ The status byte flags the conditions below.
 ----------------------
 
 Each ``ERR_STATUS`` bit is sticky and is cleared by writing one to it. When
-the setting of a bit by an event and a clearing write of it fall in the same
-cycle inside the block, the bit stays set. An
-event shows in ``ERR_STATUS`` and the counters at most four cycles after the
-transfer that causes it, except REJECT for a failed validation, which shows
-from cycle ``T+5`` of section 5.2, with ``ARM_STATUS``. ``BACKLOG``, ``WORST_BACKLOG`` and
-``WORST_LATENCY`` show a transfer exactly four cycles after it, as defined
-in section 6.4. Latency and backlog are reported, never used to decide
-anything. ``irq``
-is a register: it is high in the cycle after any cycle in which a bit of
-``ERR_STATUS`` and its ``IRQ_ENABLE`` bit are both set, so it rises one
-cycle after the bit is set and falls one cycle after the bit is cleared.
+the setting of a bit by an event and a clearing write of it fall in the
+same cycle inside the block, the bit stays set. An event shows in
+``ERR_STATUS`` and the counters at most four cycles after the transfer that
+causes it, except REJECT for a failed validation, which shows from cycle
+``T+5`` of section 5.2, with ``ARM_STATUS``. ``BACKLOG``, ``WORST_BACKLOG``
+and ``WORST_LATENCY`` show a transfer exactly four cycles after it, as
+defined in section 6.4. Latency and backlog are reported, never used to
+decide anything. ``irq`` is a register: it is high in the cycle after any
+cycle in which a bit of ``ERR_STATUS`` and its ``IRQ_ENABLE`` bit are both
+set, so it rises one cycle after the bit is set and falls one cycle after
+the bit is cleared.
 
 .. list-table:: Error sources
    :header-rows: 1
@@ -895,8 +895,9 @@ cycle after the bit is set and falls one cycle after the bit is cleared.
 -------
 
 Reset is synchronous and active low, and the whole block is in one clock
-domain. A reset of one cycle is enough. No transfer completes in a cycle with ``rst_n`` low, the first
-cycle of reset included. The outputs are low in reset as listed below.
+domain. A reset of one cycle is enough. No transfer completes in a cycle
+with ``rst_n`` low, the first cycle of reset included. The outputs are low
+in reset as listed below.
 
 .. list-table:: Outputs in reset
    :header-rows: 1
