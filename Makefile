@@ -149,17 +149,11 @@ unit-size:
 # Gate-level checks
 # =============================================================================
 
-# Every file that a file list names, nested lists included
-list_files = $(filter-out +%,$(shell expand() { \
-               local previous=; echo "$$1"; \
-               for item in $$(sed -e 's://.*::' "$$1"); do \
-                 if [ "$$previous" = "-f" ]; then expand "$$item"; \
-                 elif [ "$$item" != "-f" ]; then echo "$$item"; fi; \
-                 previous="$$item"; \
-               done; }; expand $(1)))
+include syn/file_list.mk
 
 GATE_FILE_LIST     := rtl/cq_d5.f
-GATE_SOURCES       := $(call list_files,$(GATE_FILE_LIST)) syn/config.mk syn/constraint.sdc
+GATE_SOURCES       := $(filter-out +%,$(call cq_list_items,$(CURDIR),$(GATE_FILE_LIST))) \
+                      syn/config.mk syn/file_list.mk syn/constraint.sdc
 GATE_SYNTH_NETLIST := $(CURDIR)/$(BUILD)/syn/results/ihp-sg13g2/cq_top/d5/1_2_yosys.v
 GATE_NETLIST       ?= $(GATE_SYNTH_NETLIST)
 

@@ -13,13 +13,9 @@ CQ_FILE_LIST ?= $(CQ_ROOT)/rtl/cq_d$(CQ_DISTANCE).f
 # Paths in the file lists are relative to the repository root, and nested
 # lists (-f) are followed. The checker modules and their binds are left out,
 # because they only simulate.
-CQ_LIST_ITEMS := $(shell cd $(CQ_ROOT) && expand() { \
-                   local previous=; \
-                   for item in $$(sed -e 's://.*::' "$$1"); do \
-                     if [ "$$previous" = "-f" ]; then expand "$$item"; \
-                     elif [ "$$item" != "-f" ]; then echo "$$item"; fi; \
-                     previous="$$item"; \
-                   done; }; expand $(CQ_FILE_LIST))
+include $(CQ_ROOT)/syn/file_list.mk
+
+CQ_LIST_ITEMS := $(call cq_list_items,$(CQ_ROOT),$(CQ_FILE_LIST))
 CQ_SOURCES    := $(filter-out rtl/check/%,$(filter %.sv %.v,$(CQ_LIST_ITEMS)))
 CQ_INCLUDES   := $(patsubst +incdir+%,%,$(filter +incdir+%,$(CQ_LIST_ITEMS)))
 CQ_DEFINES    := $(filter +define+%,$(CQ_LIST_ITEMS))
