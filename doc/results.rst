@@ -36,8 +36,9 @@ change the testbench, scripts outside the build and documents.
      - clean clone of that commit
    * - Tests, mutants, proofs, coverage and the wall time of the
        eight-core ``.ci/run`` (section 3)
-     - adaf4ab
-     - clean clone with an empty HOME, RTL of 1816de0
+     - 967d719
+     - clean clone with an empty HOME, RTL of 1816de0. Task times of
+       the proofs are those of the shared run of adaf4ab
    * - ``make profile`` and ``make sustain`` (section 4)
      - a4baa59
      - RTL of the run, commit checked out not recorded. The engines have
@@ -215,10 +216,12 @@ the SRAM macro models.
    * - CPU time and wall time of ``.ci/run``
      - 180 core-minutes, two cores within 120 minutes, 30 minutes as the
        aim on eight cores
-     - This revision on eight cores shared with the full-size
-       ``make sta``, ``make gate`` and ``make latency``: 28 minutes and 154
-       core-minutes (mutants 96, regression 45, formal 10, lint and
-       elaboration 2.8). Release revision on eight cores
+     - This revision on eight cores with no other long job: 19 minutes
+       and 149 core-minutes (mutants 95, regression 42, formal 9.4, lint
+       and elaboration 2.7). An earlier run of the same RTL and tests
+       (commit adaf4ab), shared with the full-size ``make sta``, ``make
+       gate`` and ``make latency``, took 28 minutes and 154
+       core-minutes. Release revision on eight cores
        with no other job: 14 minutes and 109 core-minutes (mutants 70 with four copies, regression 32 with
        four slots, formal 6.5, lint and elaboration 1.3). Earlier, on the
        same RTL and testbench: 19 minutes and 146 core-minutes on eight
