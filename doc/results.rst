@@ -182,7 +182,7 @@ the SRAM macro models.
    * - Unit and top-level tests
      - all pass
      - 159 passed, 0 failed, ``uf_hint_rate_d17`` listed as a known
-       failure (known issue 4), in 19 minutes with four slots in the
+       failure (known issue 4), in 14 minutes with four slots in the
        eight-core ``.ci/run``
      - ``make test``
    * - Line and branch coverage of the shipped files
