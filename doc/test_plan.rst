@@ -351,8 +351,7 @@ regression. That branch runs at full size in the measurement builds.
    * - ``reset_apb_cut_d5``
      - 5
      - As ``reset_apb_held_d5``, with the setup two cycles before reset, so
-       that the second access cycle is the first reset cycle. Listed in
-       ``dv/tests/known_failures.txt``.
+       that the second access cycle is the first reset cycle.
    * - ``reset_record_held_d5``
      - 5
      - Resets with a record half sent, its next beat waiting or TREADY
@@ -365,7 +364,6 @@ regression. That branch runs at full size in the measurement builds.
      - A run of dropped rounds across several window tops, made by holding
        TREADY while rounds arrive. The first record of a window whose last
        round is inside the run must set ``WORST_LATENCY``, read exactly.
-       Listed in ``dv/tests/known_failures.txt``.
    * - ``lopsided_load_d5``
      - 5
      - Ten stretches of 50 to 90 rounds, each with noise that only one graph
