@@ -402,6 +402,44 @@ regression. That branch runs at full size in the measurement builds.
      - Five stretches of 50 to 80 rounds at d = w = 17 with 0.4 or 0.6%
        noise on one graph at a time and TREADY bursts of 200 to 1,000
        cycles.
+   * - ``window_closure_ring_full_d5``
+     - 5
+     - Twenty-four segments of 15 rounds at d = w = 5 from round 0, each
+       with its final readout on the last round, so that a normal window is
+       followed by a final-readout closure of 2w layers and the window after
+       it needs 2w slices of its own. Rounds come back to back whenever
+       fewer than 40 await records, with 3 to 6% noise on Z and 0.4% on X.
+       Sixty backed-up rounds and a paced final segment of ten follow the
+       last of these readouts. Every round must get its record and every
+       final readout its FINAL flag. The test fails unless half of the
+       normal windows before a closure were overtaken (below).
+   * - ``window_release_offset_d5``
+     - 5
+     - Rounds back to back as above, X at 0.3% noise and Z loaded by a level
+       that ramps from 0 to 16 and back, one step every five rounds, giving
+       the number of forced Z measurement flips and a Z noise rate of 0.3% a
+       step. The test fails unless half of the windows were overtaken, the
+       normal Z windows show at least 30 different defect counts, from 4 or
+       fewer to 40 or more, and the spacing of the last records of
+       successive windows falls in at least 30 bins of 16 cycles.
+   * - ``window_reset_lead_two_d5``
+     - 5
+     - Forty resets of one to three cycles under a backed-up load that only
+       one graph detects, the loaded graph swapped at each, with TREADY held
+       from the start of the load in two of three runs. The reset falls 40
+       to 247 cycles into the load in steps of 9, then 300 to 3,015 cycles
+       in steps of 181. Each stream after a reset takes round numbers of its
+       own, and a record of a lower number fails the test. The stream of 30
+       rounds after each reset must be complete and bit-exact, and half of
+       the resets must find a window overtaken.
+   * - ``window_lead_two_epochs_d5``
+     - 5
+     - Three epochs (d = w = 5, then d = 3 with w = 3 or 4, then d = w = 5)
+       with random weight classes under a backed-up load, X at 0.4% noise
+       and Z at 4%. Right after each activation TREADY is held and the bank
+       of the epoch before is armed again, which must be rejected with BUSY,
+       with the bank locked and REJECT set. Records stay bit-exact across
+       both switches.
    * - ``random_start_d17``
      - 17
      - Three power-ons of the block, each from its own random register and
@@ -421,6 +459,15 @@ The four lopsided tests load one graph at a time, so that the decode times
 of the two graphs differ widely and the lightly loaded graph can run a
 window ahead in a design whose graphs decode on their own. In a lock-step
 design they stress the same paths with one engine idle.
+
+The four window tests keep the input backed up, so that the rounds of
+several windows wait for the ring while the faster graph runs ahead. The
+ports do not show the window queue, so these tests judge the lead from the
+model's windows and the records. A window counts as overtaken when the
+window two after it was complete before its last record was sent, and the
+spacing of a window is the time between the last records of the window
+before it and its own. Their checks do not depend on the depth of the
+window queue or the size of the ring.
 
 2.2 Engine tests
 ~~~~~~~~~~~~~~~~

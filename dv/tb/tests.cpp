@@ -6,6 +6,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -2587,6 +2588,392 @@ void lopsided_load_d17(Harness& h) {
 }
 
 // -----------------------------------------------------------------------------
+// Window queue and ring
+// -----------------------------------------------------------------------------
+// Rounds awaiting records while the input is backed up. Below the event pool,
+// so that no round is dropped, and well above the slices of three windows, so
+// that the ring stays full.
+constexpr size_t BACKED_UP_ROUNDS = 40;
+
+void check_pool_room(Harness& h) {
+  const uint32_t param = h.read(CQ_REG_PARAM);
+  const uint32_t pool = (param & CQ_PARAM_POOL_DEPTH_MASK) >> CQ_PARAM_POOL_DEPTH_SHIFT;
+  if (pool <= BACKED_UP_ROUNDS) h.fail("POOL_DEPTH " + std::to_string(pool) + " leaves no room for the backed-up input");
+}
+
+// Next round back to back as soon as the backlog is below BACKED_UP_ROUNDS
+void send_backed_up(Harness& h, Noise& noise, uint32_t& round, bool final) {
+  h.run_until([&h] { return h.source.idle() && h.model.outstanding() < BACKED_UP_ROUNDS; }, 200000,
+              "backlog below " + std::to_string(BACKED_UP_ROUNDS) + " rounds");
+  h.pacing.back_to_back = true;
+  h.send_noisy(noise, round++, final);
+}
+
+// Backed-up rounds without a final readout up to the cycle given
+void send_backed_up_until(Harness& h, Noise& noise, uint32_t& round, uint64_t until) {
+  h.pacing.back_to_back = true;
+  while (h.cycle() < until) {
+    if (h.source.idle() && h.model.outstanding() < BACKED_UP_ROUNDS) h.send_noisy(noise, round++, false);
+    h.step();
+  }
+}
+
+// Windows in the order the model forms them, with the cycle of the
+// acceptance that completed each and of its last record, which is as close
+// as the ports come to the release of a window. A window counts as
+// overtaken when the window two after it was complete before its last
+// record was sent, because the rounds of all three were then waiting for
+// the ring together. The spacing of a window is the time from the last
+// record of the window before it to its own.
+class WindowMeter {
+ public:
+  explicit WindowMeter(Harness& h) : h_(h) {
+    saved_window_ = h.model.on_window;
+    h.model.on_window = [this](const cqm::Model::Window& window) {
+      saved_window_(window);
+      windows_.push_back({window, h_.cycle()});
+    };
+    saved_record_ = h.sink.on_record;
+    h.sink.on_record = [this](const SinkRecord& record) {
+      saved_record_(record);
+      record_sent(record.last_cycle);
+    };
+  }
+
+  ~WindowMeter() {
+    h_.model.on_window = saved_window_;
+    h_.sink.on_record = saved_record_;
+  }
+
+  WindowMeter(const WindowMeter&) = delete;
+  WindowMeter& operator=(const WindowMeter&) = delete;
+
+  // Windows and records count from zero after a reset
+  void restart() {
+    windows_.clear();
+    records_ = 0;
+    closed_ = 0;
+    last_close_ = 0;
+  }
+
+  // Some window is overtaken now
+  bool overtaken_now() const { return windows_.size() >= closed_ + 3; }
+
+  uint64_t windows() const { return windows_.size(); }
+  uint64_t overtaken() const { return spacings_.size(); }
+  uint64_t closure_waits() const { return closure_waits_; }
+
+  // Spacings of overtaken windows in bins of bin cycles
+  size_t spacing_bins(uint64_t bin) const {
+    std::set<uint64_t> bins;
+    for (uint64_t spacing : spacings_) bins.insert(spacing / bin);
+    return bins.size();
+  }
+
+  std::string summary() const {
+    uint64_t lowest = 0;
+    uint64_t highest = 0;
+    for (size_t i = 0; i < spacings_.size(); i++) {
+      if (i == 0 || spacings_[i] < lowest) lowest = spacings_[i];
+      if (i == 0 || spacings_[i] > highest) highest = spacings_[i];
+    }
+    return std::to_string(windows_.size()) + " windows, " + std::to_string(spacings_.size()) +
+           " overtaken with spacings of " + std::to_string(lowest) + " to " + std::to_string(highest) +
+           " cycles, " + std::to_string(closure_waits_) +
+           " of them normal windows before a final-readout closure of 2w layers";
+  }
+
+ private:
+  struct Formed {
+    cqm::Model::Window window;
+    uint64_t cycle = 0;
+  };
+
+  void record_sent(uint64_t cycle) {
+    records_++;
+    while (closed_ < windows_.size()) {
+      const cqm::Model::Window& window = windows_[closed_].window;
+      if (window.first_index + static_cast<uint64_t>(window.commit_layers) > records_) break;
+      if (windows_.size() > closed_ + 2 && closed_ > 0) {
+        spacings_.push_back(cycle - last_close_);
+        const cqm::Model::Window& next = windows_[closed_ + 1].window;
+        if (!window.closure && next.closure && next.layers == window.layers) closure_waits_++;
+      }
+      last_close_ = cycle;
+      closed_++;
+    }
+  }
+
+  Harness& h_;
+  std::function<void(const cqm::Model::Window&)> saved_window_;
+  std::function<void(const SinkRecord&)> saved_record_;
+  std::deque<Formed> windows_;
+  uint64_t records_ = 0;
+  size_t closed_ = 0;
+  uint64_t last_close_ = 0;
+  std::vector<uint64_t> spacings_;
+  uint64_t closure_waits_ = 0;
+};
+
+// Segments of 3w rounds at w = 5 from round 0, FINAL on the last, so a
+// normal window of rounds 0 to 9 is followed by a final-readout closure of
+// rounds 5 to 14, and the window after it needs 2w slices of its own. Z
+// events are dense, so the rounds of the window after next wait for ring
+// room while Z decodes the oldest window. More rounds follow the last
+// readout.
+void window_closure_ring_full_d5(Harness& h) {
+  power_up(h);
+  check_pool_room(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 47);
+  noise.set_junk(true);
+  noise.set_graph_rates(GRAPH_X, 0.004, 0.004);
+  const int window = h.patch.max_distance();
+  const int segments = 24;
+  WindowMeter meter(h);
+
+  uint32_t round = 0;
+  for (int segment = 0; segment < segments; segment++) {
+    const double dense = 0.03 + 0.01 * (segment % 4);
+    noise.set_graph_rates(GRAPH_Z, dense, dense);
+    for (int i = 0; i < 3 * window; i++) send_backed_up(h, noise, round, i == 3 * window - 1);
+  }
+
+  // on past the last readout
+  noise.set_graph_rates(GRAPH_Z, 0.04, 0.04);
+  for (int i = 0; i < 12 * window; i++) send_backed_up(h, noise, round, false);
+  h.pacing.back_to_back = false;
+  h.set_next_slot(h.cycle());
+  send_segment(h, noise, round, 2 * window);
+  finish(h, 300000);
+
+  h.note(meter.summary());
+  if (h.scoreboard.compared() != round)
+    h.fail(std::to_string(h.scoreboard.compared()) + " records for " + std::to_string(round) + " rounds");
+  if (h.scoreboard.status_seen(cqm::STATUS_FINAL) != static_cast<uint64_t>(segments + 1))
+    h.fail(std::to_string(h.scoreboard.status_seen(cqm::STATUS_FINAL)) + " records with FINAL for " +
+           std::to_string(segments + 1) + " final readouts");
+  if (2 * meter.closure_waits() < static_cast<uint64_t>(segments))
+    h.fail("only " + std::to_string(meter.closure_waits()) + " of " + std::to_string(segments) +
+           " normal windows before a closure were overtaken, case not reached");
+}
+
+// Graph X sparse and graph Z dense, backed up so that X runs ahead. The Z
+// load of each block of w rounds follows a level that ramps from 0 to 16
+// and back, one step a block. The level gives the number of forced Z
+// measurement flips and, at 0.3 % a step, the Z noise rate. The Z decode
+// time, and with it the release of the oldest window, so moves from one
+// window to the next against the stream of the newer windows on X.
+void window_release_offset_d5(Harness& h) {
+  power_up(h);
+  check_pool_room(h);
+  h.sink.set_stall(0.1);
+  Noise noise(h.patch, 48);
+  noise.set_junk(true);
+  noise.set_graph_rates(GRAPH_X, 0.003, 0.003);
+  const int window = h.patch.max_distance();
+  const int level_most = 16;
+  WindowMeter meter(h);
+
+  std::vector<int> present;
+  for (int pos = 0; pos < h.patch.stab_max(); pos++)
+    if (h.patch.present(GRAPH_Z, window, pos)) present.push_back(pos);
+
+  std::map<size_t, int> z_defects;
+  const auto decoded = h.model.on_decode;
+  h.model.on_decode = [&](const cqm::Model::Decode& decode) {
+    decoded(decode);
+    if (decode.graph == GRAPH_Z && !decode.geometry.closure) z_defects[decode.defects.size()]++;
+  };
+
+  uint32_t round = 20000;
+  int block = 0;
+  for (int segment = 0; segment < 8; segment++) {
+    const int length = window * h.random.range(14, 22);
+    for (int i = 0; i < length; i += window, block++) {
+      const int phase = block % (2 * level_most);
+      const int level = phase <= level_most ? phase : 2 * level_most - phase;
+      noise.set_graph_rates(GRAPH_Z, 0.003 * level, 0.003 * level);
+
+      // forced flips spread over the rounds of the block
+      std::vector<std::vector<int>> flips(window);
+      for (int flip = 0; flip < level; flip++)
+        flips[h.random.below(window)].push_back(present[h.random.below(static_cast<uint32_t>(present.size()))]);
+
+      for (int j = 0; j < window; j++) {
+        noise.force_measurement_flips(GRAPH_Z, flips[j]);
+        send_backed_up(h, noise, round, i + j == length - 1);
+      }
+    }
+  }
+  h.run_until([&h] { return h.source.idle(); }, 100000, "source idle");
+  finish(h, 300000);
+  h.model.on_decode = decoded;
+
+  const size_t fewest = z_defects.empty() ? 0 : z_defects.begin()->first;
+  const size_t most = z_defects.empty() ? 0 : z_defects.rbegin()->first;
+  h.note(meter.summary() + ", " + std::to_string(meter.spacing_bins(16)) + " bins of 16 cycles, Z defects of " +
+         std::to_string(z_defects.size()) + " sizes from " + std::to_string(fewest) + " to " + std::to_string(most) +
+         " in normal windows");
+  if (2 * meter.overtaken() < meter.windows())
+    h.fail("only " + std::to_string(meter.overtaken()) + " of " + std::to_string(meter.windows()) +
+           " windows overtaken, case not reached");
+  if (z_defects.size() < 30 || fewest > 4 || most < 40)
+    h.fail("Z defect counts not spread from 4 or less to 40 or more over 30 sizes, case not reached");
+  if (meter.spacing_bins(16) < 30) h.fail("spacings in fewer than 30 bins of 16 cycles, case not reached");
+}
+
+// Lopsided backed-up load, the loaded graph behind and swapped after every
+// reset, with TREADY held from the start of the load in two of three runs so
+// the record buffers fill and the leading graph waits for commit rounds. The
+// reset cycle is swept in steps of 9 cycles over the first windows of the
+// load, then in steps of 181 cycles. Each stream after a reset takes round
+// numbers of its own, so a record from before the reset cannot pass for one
+// of the new stream, and must be bit-exact and complete.
+void window_reset_lead_two_d5(Harness& h) {
+  power_up(h);
+  check_pool_room(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 49);
+  noise.set_junk(true);
+  const int window = h.patch.max_distance();
+  std::vector<uint64_t> offsets;
+  for (int step = 0; step < 24; step++) offsets.push_back(40 + 9 * step);
+  for (int step = 0; step < 16; step++) offsets.push_back(300 + 181 * step);
+  const int resets = static_cast<int>(offsets.size());
+  WindowMeter meter(h);
+
+  uint32_t first = 1000000;
+  const auto counted = h.sink.on_record;
+  h.sink.on_record = [&](const SinkRecord& record) {
+    const uint32_t number = static_cast<uint32_t>(record.beats[0]);
+    if (number - first >= 0x80000000u)
+      h.fail("record of round " + std::to_string(number) + " after the reset that began round " +
+             std::to_string(first));
+    counted(record);
+  };
+
+  int loaded = GRAPH_Z;
+  int leading = 0;
+  uint32_t round = first;
+  for (int run = 0; run < resets; run++) {
+    load_one_graph(noise, loaded, 0.03 + 0.01 * (run % 3));
+    const uint64_t start = h.cycle();
+    const uint64_t reset_cycle = start + offsets[run];
+    const bool hold = run % 3 != 0;
+    h.sink.set_hold(hold);
+    send_backed_up_until(h, noise, round, reset_cycle);
+
+    const bool ahead = meter.overtaken_now();
+    leading += ahead ? 1 : 0;
+    h.note("reset " + std::to_string(run) + " at cycle " + std::to_string(reset_cycle - start) + " of the load on " +
+           graph_name(loaded) + (hold ? ", TREADY held" : "") + ", " + std::to_string(h.model.outstanding()) +
+           " rounds awaiting records" + (ahead ? ", a window overtaken" : ""));
+    h.assert_reset(1 + run % 3);
+    while (h.in_reset()) h.step();
+    h.sink.set_hold(false);
+    meter.restart();
+    noise.new_patch();
+    const uint64_t compared = h.scoreboard.compared();
+
+    // fresh stream, backed up under the same load
+    first += 1000000;
+    round = first;
+    for (int i = 0; i < 6 * window; i++) send_backed_up(h, noise, round, i % (3 * window) == 3 * window - 1);
+    h.drain(200000);
+    read_status(h);
+    if (h.scoreboard.compared() - compared != round - first)
+      h.fail(std::to_string(h.scoreboard.compared() - compared) + " records for the " + std::to_string(round - first) +
+             " rounds after reset " + std::to_string(run));
+    loaded = 1 - loaded;
+  }
+  h.pacing.back_to_back = false;
+  h.set_next_slot(h.cycle());
+  send_segment(h, noise, round, 2 * window);
+  finish(h, 200000);
+  h.sink.on_record = counted;
+
+  h.note(std::to_string(leading) + " of " + std::to_string(resets) + " resets with a window overtaken");
+  if (2 * leading < resets) h.fail("fewer than half of the resets found a window overtaken, case not reached");
+}
+
+// Three epochs, d = 5, then 3 with a window of 3 or 4, then 5, with random
+// weight classes, while graph X leads on sparse events and graph Z decodes
+// dense ones. Right after each activation TREADY is held, and the bank of
+// the epoch before is armed again while it still owes records, so the arm
+// is rejected with BUSY.
+void window_lead_two_epochs_d5(Harness& h) {
+  power_up(h);
+  check_pool_room(h);
+  h.sink.set_stall(0.2);
+  Noise noise(h.patch, 50);
+  noise.set_junk(true);
+  noise.set_graph_rates(GRAPH_X, 0.004, 0.004);
+  noise.set_graph_rates(GRAPH_Z, 0.04, 0.04);
+  WindowMeter meter(h);
+  int distance = h.patch.max_distance();
+  uint32_t round = 50000;
+
+  auto backed_up_rounds = [&](int count, double final_chance) {
+    for (int i = 0; i < count; i++) send_backed_up(h, noise, round, h.random.chance(final_chance));
+  };
+
+  backed_up_rounds(40, 0.03);
+  const int distances[2] = {3, 5};
+  const int windows[2] = {h.random.range(3, 4), 5};
+  for (int change = 0; change < 2; change++) {
+    wait_shadow_free(h, 200000);
+    const int next_distance = distances[change];
+    cqm::Bank bank = h.default_bank(next_distance, windows[change]);
+    random_classes(h, bank);
+    mask_activation(h, bank, distance);
+    const uint32_t switch_round = round + 12;
+    arm(h, bank, switch_round);
+    const int old_bank = h.model.active_bank();
+
+    while (round != switch_round) send_backed_up(h, noise, round, false);
+    distance = next_distance;
+    noise.set_distance(distance);
+    h.cuts = default_cuts(h.patch, distance);
+    h.check_syndrome = false;
+    send_backed_up(h, noise, round, false);
+    h.run_until([&h, change] { return h.model.epoch() == change + 1; }, 20000, "activation");
+
+    // arm of the old bank while it owes records
+    h.sink.set_hold(true);
+    if (h.write(CQ_REG_ACT_ROUND, round + 40)) h.fail("ACT_ROUND write met PSLVERR");
+    if (h.write(CQ_REG_CTRL, CQ_CTRL_ARM)) h.fail("CTRL.ARM write met PSLVERR");
+    h.wait(VALIDATE_WAIT);
+    const uint32_t status = h.read(CQ_REG_ARM_STATUS);
+    const uint32_t old_lock = old_bank ? CQ_ARM_STATUS_BANK1_LOCKED : CQ_ARM_STATUS_BANK0_LOCKED;
+    if (state_of(status) != CQ_ARM_IDLE || reason_of(status) != CQ_REJECT_BUSY || !(status & old_lock))
+      h.fail("arm of the bank of epoch " + std::to_string(change) + " gave ARM_STATUS " + std::to_string(status) +
+             ", expected IDLE, reason BUSY and the bank locked");
+    if (!(h.read(CQ_REG_ERR_STATUS) & CQ_ERR_REJECT)) h.fail("REJECT not set after the BUSY arm");
+    if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_REJECT)) h.fail("ERR_STATUS write met PSLVERR");
+    h.note("epoch " + std::to_string(change + 1) + " from round " + std::to_string(switch_round) + ", d = " +
+           std::to_string(bank.distance) + ", w = " + std::to_string(bank.window) + ", arm of bank " +
+           std::to_string(old_bank) + " rejected with BUSY, " + std::to_string(h.model.outstanding()) +
+           " rounds awaiting records");
+    h.sink.set_hold(false);
+
+    backed_up_rounds(23, 0.0);
+    send_backed_up(h, noise, round, true);
+    h.check_syndrome = true;
+    backed_up_rounds(60, 0.03);
+  }
+  h.run_until([&h] { return h.source.idle(); }, 100000, "source idle");
+  h.pacing.back_to_back = false;
+  h.set_next_slot(h.cycle());
+  send_segment(h, noise, round, 2 * distance);
+  finish(h, 300000);
+
+  h.note(meter.summary());
+  if (h.model.epoch() != 2) h.fail("expected 2 activations, epoch " + std::to_string(h.model.epoch()));
+  if (meter.overtaken() == 0) h.fail("no window overtaken, case not reached");
+}
+
+// -----------------------------------------------------------------------------
 // Random start state
 // -----------------------------------------------------------------------------
 constexpr uint64_t RANDOM_START_LIMIT = 600000;
@@ -2689,6 +3076,10 @@ const std::vector<TestCase>& test_list() {
       {"lopsided_reconfig_d5",     5,  140, 1200000, lopsided_reconfig_d5},
       {"lopsided_holes_d5",        5,  141, 1200000, lopsided_holes_d5},
       {"lopsided_load_d17",        17, 142, 600000,  lopsided_load_d17},
+      {"window_closure_ring_full_d5", 5, 143, 300000, window_closure_ring_full_d5},
+      {"window_release_offset_d5", 5,  144, 600000,  window_release_offset_d5},
+      {"window_reset_lead_two_d5", 5,  145, 800000,  window_reset_lead_two_d5},
+      {"window_lead_two_epochs_d5", 5, 146, 300000,  window_lead_two_epochs_d5},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
