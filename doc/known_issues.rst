@@ -228,8 +228,18 @@ holds its entry for 6 cycles from acceptance to commit, the ports close
 above 27 of the 32 entries, and in-order commit lets a late find hold every
 entry behind it. A copy with 64 entries reached 3.56 finds per cycle, and
 one with eight hand-off ports instead of four stayed at 2.73. Neither is
-built, and the offer of walkers in the acceptance cycle was not taken
-because it puts acceptance on the assignment and bank path.
+built, because the rate of the table does not set the decode time at
+d = 17 with random weight classes. On copies with 64 entries or with 32
+walkers, the random-class run of ``make profile`` (500 windows) gave the
+same decodes as this revision, 1,402.9 cycles in the mean and 3,190 at
+most, for 42 % and 20 % more cells in the root table. In that run the
+table holds 9.1 entries on average and is above 27 entries in 0.9 % of the
+growth cycles. In the cycles in which a pass still pops, the vertex
+dispatch of a lane is held in 41.5 % by a full result collector or group
+buffer and in 14.1 % by the credit of its lane ring, while its finds are
+answered in 8.8 cycles on average from acceptance to commit. The table is
+left as built, and the offer of walkers in the acceptance cycle was not
+taken because it puts acceptance on the assignment and bank path.
 
 One root table counts 226,058 generic cells at full size (``make
 unit-size TOP=cq_uf``), 221,835 before the hint fields were stored in the

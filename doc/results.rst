@@ -405,7 +405,8 @@ of the later passes. There is no drain state.
      - 22.0
      - 30.6
      - 154.4
-   * - cycles in which a lane waits on the root table
+   * - cycles in which a lane has a find in the root table, whether
+       or not the lane is held by it
      - 25.1
      - 86.9
      - 734.3

@@ -78,10 +78,10 @@ module engine_profile_probe
   end
 
   // ---------------------------------------------------------------------------
-  // Lanes waiting on the root table
+  // Lanes with finds in the root table
   // ---------------------------------------------------------------------------
-  // A lane waits while it holds a request that the root table has not
-  // accepted, or while a find it has sent is not yet answered
+  // A lane counts while a find it has sent is not yet answered, whether or
+  // not the lane is held by it
   logic [GRAPHS-1:0][GROW_LANES-1:0] finds_out;
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_find_graph

@@ -1902,7 +1902,7 @@ int profile_run(Bench& bench, const std::vector<Condition>& conditions, int only
     figure("pass, popping", [](const DecodeFigures& row) { return row.sum.issue; });
     figure("pass, after the last pop", [](const DecodeFigures& row) { return row.sum.drain; });
     figure("fence state", [](const DecodeFigures& row) { return row.sum.unions(); });
-    figure("a lane waits on the root table", [](const DecodeFigures& row) { return row.lane_wait; });
+    figure("a lane has a find in the root table", [](const DecodeFigures& row) { return row.lane_wait; });
     figure("drain state", [](const DecodeFigures& row) { return row.sum.check; });
     figure("recovery scan", [](const DecodeFigures& row) { return row.sum.scan; });
     figure("fence and drain, commit", [](const DecodeFigures& row) { return row.sum.commits(); });
