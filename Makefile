@@ -81,8 +81,8 @@ elab:
 test:
 	$(MAKE) -C dv test
 
-.PHONY: throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep
-throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep:
+.PHONY: throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep sustain-long
+throughput latency accuracy accuracy-long reconfig sustain-top sustain-sweep sustain-long:
 	$(MAKE) -C dv $@
 
 .PHONY: sustain

@@ -528,7 +528,18 @@ SUSTAIN_TOP_RUNS   := $(foreach run,sustain_classes_d17 sustain_classes_d15 sust
 SUSTAIN_SWEEP_RUNS := $(foreach distance,3 5 7 9 11 13 15 17, \
                         $(foreach bank,$(SUSTAIN_BANKS),sustain_sweep:distance=$(distance),bank=$(bank)))
 
-.PHONY: sustain-top sustain-sweep
+# Long runs of 10,000 rounds (CQ_SUSTAIN_LONG_ROUNDS) on banks of their own,
+# six with random spatial and time classes at d = w = 17 and four with random
+# spatial classes and time class 0 at d = w = 15, held to the same rule as
+# sustain-top. The overrun recovery run at d = w = 17 holds TREADY low until
+# the pool overruns, and its length is CQ_RECOVERY_ROUNDS. Each run takes
+# about five minutes on one core.
+SUSTAIN_LONG_JOBS ?= 4
+SUSTAIN_LONG_RUNS := $(foreach bank,0 1 2 3 4 5,sustain_long_d17:bank=$(bank)) \
+                     $(foreach bank,$(SUSTAIN_BANKS),sustain_long_spatial_d15:bank=$(bank)) \
+                     overrun_recovery_d17
+
+.PHONY: sustain-top sustain-sweep sustain-long
 
 sustain-top: build-meas-d17
 	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_top \
@@ -537,6 +548,10 @@ sustain-top: build-meas-d17
 sustain-sweep: build-meas-d17
 	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_sweep \
 	  --jobs $(SUSTAIN_SWEEP_JOBS) --flags "$(MEAS_RUN_FLAGS)" --sweep $(SUSTAIN_SWEEP_RUNS)
+
+sustain-long: build-meas-d17
+	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_long \
+	  --jobs $(SUSTAIN_LONG_JOBS) --flags "$(MEAS_RUN_FLAGS)" $(SUSTAIN_LONG_RUNS)
 
 # Every run goes ahead when an earlier one fails, and the target fails after
 # the last. reconfig_d17 takes about four minutes on one core.

@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <chrono>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -972,18 +973,21 @@ struct SavedHooks {
   std::function<void(const Packet&)> last_beat;
   std::function<void(const SinkRecord&)> record;
   std::function<void(const Harness::PortLevels&)> levels;
+  std::function<void(const Packet&)> packet_start;
 
   explicit SavedHooks(Harness& harness)
       : h(harness),
         cycle(harness.on_cycle),
         last_beat(harness.source.on_last_beat),
         record(harness.sink.on_record),
-        levels(harness.on_levels) {}
+        levels(harness.on_levels),
+        packet_start(harness.on_packet_start) {}
   ~SavedHooks() {
     h.on_cycle = cycle;
     h.source.on_last_beat = last_beat;
     h.sink.on_record = record;
     h.on_levels = levels;
+    h.on_packet_start = packet_start;
     decode_events.harness = nullptr;
   }
 };
@@ -998,12 +1002,9 @@ int plusarg_number(Harness& h, const char* prefix, int low, int high, int fallba
   return static_cast<int>(value);
 }
 
-void sustain_run(Harness& h, const SustainSetup& setup) {
-  start(h);
-  allow_drops(h);
-  h.pacing.jitter = 0;
-  h.pacing.inside_gap = 0;
-
+// Random spatial classes, and random or zero time classes, drawn from the
+// seed of the bank
+cqm::Bank class_bank(const Harness& h, const SustainSetup& setup) {
   Random draws(setup.seed);
   cqm::Bank bank = h.default_bank(setup.distance, setup.window);
   for (int graph = 0; graph < 2; graph++) {
@@ -1011,8 +1012,17 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
     for (int pos = 0; pos < h.patch.stab_max(); pos++)
       bank.time_class[graph][pos] = setup.random_time ? draws.below(4) : 0;
   }
+  return bank;
+}
+
+void sustain_run(Harness& h, const SustainSetup& setup) {
+  start(h);
+  allow_drops(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+
   uint32_t round = 1;
-  arm_bank(h, bank, round);
+  arm_bank(h, class_bank(h, setup), round);
 
   Noise noise(h.patch, setup.seed + 1000);
   noise.set_rates(OPERATING_RATE, OPERATING_RATE);
@@ -1151,22 +1161,32 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
   if (!passed) h.fail(setup.name + " bank " + std::to_string(setup.bank) + " did not sustain one round per 96 cycles");
 }
 
-// Four banks a configuration, chosen with +bank=N
-SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool random_time, uint64_t seed_base) {
+// Banks of a configuration chosen with +bank=N, four unless given, and the
+// run length from the environment
+SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool random_time, uint64_t seed_base,
+                           int banks = 4, const char* length = "CQ_SUSTAIN_ROUNDS", uint64_t rounds = 2400) {
   SustainSetup setup;
   setup.name = name;
-  setup.bank = plusarg_number(h, "+bank=", 0, 3, 0);
+  setup.bank = plusarg_number(h, "+bank=", 0, banks - 1, 0);
   setup.distance = distance;
   setup.window = distance;
   setup.random_time = random_time;
   setup.seed = seed_base + static_cast<uint64_t>(setup.bank);
-  setup.rounds = setting("CQ_SUSTAIN_ROUNDS", 2400);
+  setup.rounds = setting(length, rounds);
   return setup;
 }
 
 void sustain_classes_d17(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d17", 17, true, 4401)); }
 void sustain_classes_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d15", 15, true, 4501)); }
 void sustain_spatial_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_spatial_d15", 15, false, 4601)); }
+
+// Long runs, six banks at d = 17 and four at d = 15 with time class 0
+void sustain_long_d17(Harness& h) {
+  sustain_run(h, sustain_setup(h, "sustain_long_d17", 17, true, 5101, 6, "CQ_SUSTAIN_LONG_ROUNDS", 10000));
+}
+void sustain_long_spatial_d15(Harness& h) {
+  sustain_run(h, sustain_setup(h, "sustain_long_spatial_d15", 15, false, 5201, 4, "CQ_SUSTAIN_LONG_ROUNDS", 10000));
+}
 
 // Every odd distance at w = d, chosen with +distance=D and +bank=N. A window
 // below SUSTAIN_WINDOW_MIN is rejected by validation and cannot be armed.
@@ -1176,6 +1196,258 @@ void sustain_sweep(Harness& h) {
   SustainSetup setup = sustain_setup(h, "sustain_sweep", distance, true, 4700 + 10 * static_cast<uint64_t>(distance));
   setup.rounds = setting("CQ_SUSTAIN_SWEEP_ROUNDS", 2000);
   sustain_run(h, setup);
+}
+
+// -----------------------------------------------------------------------------
+// Overrun recovery
+// -----------------------------------------------------------------------------
+// POOL_DEPTH of the interface parameters, checked against PARAM
+constexpr uint64_t POOL_DEPTH = 64;
+
+// TREADY is held low for four pool depths of rounds. The hold outlasts the
+// pool, the ring of 3 * MAX_DISTANCE slices and both record buffers, so the
+// pool overruns, and it ends long before the pieces of the dropped run fill
+// the words of the descriptor queue and the input has to wait.
+constexpr uint64_t LEAD_ROUNDS = 400;
+constexpr uint64_t HOLD_ROUNDS = 4 * POOL_DEPTH;
+constexpr uint64_t RELEASE_ROUNDS_MIN = 6000;
+constexpr uint64_t QUIET_ROUNDS = 4000;
+
+// Full size with random spatial and time classes, one round per 96 cycles,
+// TREADY low until the pool overruns and high for the rest of the run.
+// OVERRUN is cleared when TREADY rises and again at the first of the last
+// QUIET_ROUNDS rounds, in which nothing may be dropped.
+void overrun_recovery_d17(Harness& h) {
+  SustainSetup setup;
+  setup.name = "overrun_recovery_d17";
+  setup.distance = h.patch.max_distance();
+  setup.window = setup.distance;
+  setup.random_time = true;
+  setup.seed = 5301;
+  setup.rounds = setting("CQ_RECOVERY_ROUNDS", 10000);
+  const uint64_t rounds = setup.rounds;
+  if (rounds < LEAD_ROUNDS + HOLD_ROUNDS + RELEASE_ROUNDS_MIN)
+    h.fail("CQ_RECOVERY_ROUNDS of " + std::to_string(rounds) + " leaves fewer than " +
+           std::to_string(RELEASE_ROUNDS_MIN) + " rounds after the hold");
+
+  start(h);
+  allow_drops(h);
+  h.pacing.jitter = 0;
+  h.pacing.inside_gap = 0;
+
+  const uint32_t param = h.read(CQ_REG_PARAM);
+  const uint64_t pool = (param & CQ_PARAM_POOL_DEPTH_MASK) >> CQ_PARAM_POOL_DEPTH_SHIFT;
+  if (pool != POOL_DEPTH)
+    h.fail("PARAM gives a pool of " + std::to_string(pool) + " rounds, expected " + std::to_string(POOL_DEPTH));
+
+  uint32_t round = 1;
+  arm_bank(h, class_bank(h, setup), round);
+
+  Noise noise(h.patch, setup.seed + 1000);
+  noise.set_rates(OPERATING_RATE, OPERATING_RATE);
+  noise.set_junk(true);
+  noise.set_distance(setup.distance);
+  h.cuts = default_cuts(h.patch, setup.distance);
+
+  // phases by round number
+  const uint32_t hold_first = static_cast<uint32_t>(LEAD_ROUNDS + 1);
+  const uint32_t release_first = static_cast<uint32_t>(LEAD_ROUNDS + HOLD_ROUNDS + 1);
+  const uint32_t quiet_first = static_cast<uint32_t>(rounds - QUIET_ROUNDS + 1);
+  auto phase = [&](uint32_t number) {
+    if (number >= quiet_first) return 3;
+    if (number >= release_first) return 2;
+    return number >= hold_first ? 1 : 0;
+  };
+
+  // A record within its stall bound leaves fewer than 4w rounds behind it,
+  // the 2w of its window and the 2w of the bound
+  const uint64_t window_rounds = 2 * static_cast<uint64_t>(setup.window);
+  const uint64_t backlog_limit = 4 * static_cast<uint64_t>(setup.window);
+
+  // backlog at every first beat, and the dropped rounds by phase
+  SavedHooks saved(h);
+  uint64_t accepted = 0;
+  uint64_t retired = 0;
+  uint32_t started = 0;
+  uint64_t input_stalls = 0;
+  uint64_t largest = 0;
+  uint64_t end_backlog = 0;
+  uint64_t dropped_by_phase[4] = {0, 0, 0, 0};
+  uint64_t short_of_full = 0;
+  uint64_t fewest_ahead = UINT64_MAX;
+  uint32_t last_hole = 0;
+  std::map<uint32_t, uint64_t> ahead_of;
+  h.source.on_last_beat = [&, last_beat = saved.last_beat](const Packet& packet) {
+    accepted++;
+    last_beat(packet);
+  };
+  h.sink.on_record = [&, forward = saved.record](const SinkRecord& sink_record) {
+    retired++;
+    const uint32_t number = record_round(sink_record);
+    auto found = ahead_of.find(number);
+    if (record_status(sink_record) & CQ_STATUS_HOLE) {
+      dropped_by_phase[phase(number)]++;
+      last_hole = std::max(last_hole, number);
+      if (found == ahead_of.end())
+        h.fail("record of dropped round " + std::to_string(number) + " before its first beat");
+      fewest_ahead = std::min(fewest_ahead, found->second);
+      if (found->second < POOL_DEPTH) short_of_full++;
+    }
+    if (found != ahead_of.end()) ahead_of.erase(found);
+    forward(sink_record);
+  };
+  h.on_cycle = [&, cycle = saved.cycle] {
+    const uint64_t backlog = accepted > retired ? accepted - retired : 0;
+    largest = std::max(largest, backlog);
+    if (accepted + window_rounds > rounds) end_backlog = std::max(end_backlog, backlog);
+    if (cycle) cycle();
+  };
+  h.on_levels = [&, levels = saved.levels](const Harness::PortLevels& port) {
+    if (!port.reset && port.in_valid && !port.in_ready) input_stalls++;
+    if (levels) levels(port);
+  };
+  StallMeter meter(h, 0.0);
+
+  // A dropped round meets a full pool at its first beat, and every round in
+  // the pool is accepted and still owes its record
+  h.on_packet_start = [&](const Packet& packet) {
+    ahead_of[packet.round] = accepted - retired;
+    started = packet.round;
+    if (packet.round == hold_first) meter.set_low_chance(1.0);
+    if (packet.round == release_first) meter.set_low_chance(0.0);
+  };
+  auto reach = [&](uint32_t number) {
+    h.run_until([&] { return started >= number; }, 400000, "first beat of round " + std::to_string(number));
+  };
+
+  // first beat of round r in cycle begin + 96 * r
+  const uint64_t begin = h.cycle();
+  h.set_next_slot(begin + ROUND_CYCLES);
+  const auto wall = std::chrono::steady_clock::now();
+  uint32_t errors_released = 0;
+  uint32_t dropped_released = 0;
+  uint32_t errors_cleared = 0;
+  for (uint64_t sent = 1; sent <= rounds; sent++) {
+    h.send_noisy(noise, round++, sent % 1000 == 0 || sent == rounds);
+
+    // OVERRUN set by the hold, then cleared
+    if (sent == release_first) {
+      reach(release_first);
+      dropped_released = h.read(CQ_REG_CNT_DROPPED);
+      errors_released = h.read(CQ_REG_ERR_STATUS);
+      if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_OVERRUN)) h.fail("ERR_STATUS write met PSLVERR");
+      h.note("TREADY high from round " + std::to_string(release_first) + ", CNT_DROPPED " +
+             std::to_string(dropped_released) + ", OVERRUN " + std::to_string(errors_released & CQ_ERR_OVERRUN) +
+             ", cleared");
+    }
+
+    // cleared again, and it must stay clear
+    if (sent == quiet_first) {
+      reach(quiet_first);
+      if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_OVERRUN)) h.fail("ERR_STATUS write met PSLVERR");
+      h.wait(8);
+      errors_cleared = h.read(CQ_REG_ERR_STATUS);
+      h.note("OVERRUN cleared at round " + std::to_string(quiet_first) + ", reads " +
+             std::to_string(errors_cleared & CQ_ERR_OVERRUN) + " after the clear");
+    }
+
+    keep_fed(h);
+    if (sent % 600 == 0) {
+      const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall).count();
+      h.note(std::to_string(sent) + " rounds sent, " + std::to_string(meter.holes()) + " dropped, backlog " +
+             std::to_string(accepted - retired) + ", " + format("%.0f s", seconds));
+    }
+  }
+  h.drain(4000000);
+
+  const uint32_t cnt_accepted = h.read(CQ_REG_CNT_ACCEPTED);
+  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  const uint32_t errors = h.read(CQ_REG_ERR_STATUS);
+  const uint32_t worst_backlog = h.read(CQ_REG_WORST_BACKLOG);
+  const uint64_t lost = cnt_accepted > meter.distinct() ? cnt_accepted - meter.distinct() : 0;
+  const uint64_t spans = h.scoreboard.status_seen(cqm::STATUS_SPAN);
+  const bool overrun_released = errors_released & CQ_ERR_OVERRUN;
+  const bool overrun_cleared = errors_cleared & CQ_ERR_OVERRUN;
+  const bool overrun_end = errors & CQ_ERR_OVERRUN;
+  const uint64_t held_drops = dropped_by_phase[1] + dropped_by_phase[2] + dropped_by_phase[3];
+
+  std::vector<std::string> faults;
+  if (held_drops == 0 || dropped_released == 0 || !overrun_released)
+    faults.push_back("the hold did not overrun the pool, case not reached");
+  if (dropped_by_phase[3] != 0)
+    faults.push_back(std::to_string(dropped_by_phase[3]) + " rounds dropped in the last " +
+                     std::to_string(QUIET_ROUNDS));
+  if (overrun_cleared || overrun_end)
+    faults.push_back("OVERRUN set again after its clear at round " + std::to_string(quiet_first));
+  if (end_backlog >= backlog_limit)
+    faults.push_back("backlog of " + std::to_string(end_backlog) + " rounds in the last " +
+                     std::to_string(window_rounds) + " rounds, limit below " + std::to_string(backlog_limit));
+  if (dropped != meter.holes()) faults.push_back("CNT_DROPPED differs from the records with HOLE");
+  if (short_of_full != 0)
+    faults.push_back(std::to_string(short_of_full) + " rounds dropped with fewer than " + std::to_string(POOL_DEPTH) +
+                     " rounds owing records at their first beat");
+  if (meter.holes() != 0 && spans == 0) faults.push_back("no stored round after a drop carries SPAN");
+  if (lost + meter.duplicated() + meter.misordered() != 0 || meter.unmatched() != 0)
+    faults.push_back("records lost, duplicated, misordered or unmatched");
+  if (h.scoreboard.compared() != meter.records() || meter.records() != rounds)
+    faults.push_back("not every record was compared with the model");
+
+  std::printf("%s: d = %d, w = %d, random spatial and time classes, bank seed %llu\n", setup.name.c_str(),
+              setup.distance, setup.window, static_cast<unsigned long long>(setup.seed));
+  std::printf("rounds %llu, TREADY low for rounds %u to %u, records %llu (%llu bit-exact with the model), "
+              "input stall cycles %llu\n",
+              static_cast<unsigned long long>(rounds), hold_first, release_first - 1,
+              static_cast<unsigned long long>(meter.distinct()),
+              static_cast<unsigned long long>(h.scoreboard.compared()),
+              static_cast<unsigned long long>(input_stalls));
+  std::printf("dropped rounds: %llu before the hold, %llu in it, %llu after it, %llu in the last %llu; last dropped "
+              "round %u, fewest rounds owing records at a dropped first beat %llu, records with SPAN %llu\n",
+              static_cast<unsigned long long>(dropped_by_phase[0]),
+              static_cast<unsigned long long>(dropped_by_phase[1]),
+              static_cast<unsigned long long>(dropped_by_phase[2]),
+              static_cast<unsigned long long>(dropped_by_phase[3]), static_cast<unsigned long long>(QUIET_ROUNDS),
+              last_hole,
+              static_cast<unsigned long long>(fewest_ahead == UINT64_MAX ? 0 : fewest_ahead),
+              static_cast<unsigned long long>(spans));
+  std::printf("OVERRUN: %d when TREADY rose, %d after the clear at round %u, %d at the end\n", overrun_released ? 1 : 0,
+              overrun_cleared ? 1 : 0, quiet_first, overrun_end ? 1 : 0);
+  std::printf("backlog: largest %llu rounds, %llu in the last %llu rounds, WORST_BACKLOG %u\n",
+              static_cast<unsigned long long>(largest), static_cast<unsigned long long>(end_backlog),
+              static_cast<unsigned long long>(window_rounds), worst_backlog);
+  std::printf("stall with the hold cycles left out, not judged: %llu of %llu records over the bound, worst %s\n",
+              static_cast<unsigned long long>(meter.over()), static_cast<unsigned long long>(meter.checked()),
+              meter.worst().c_str());
+  figure("dropped rounds in the last " + std::to_string(QUIET_ROUNDS), std::to_string(dropped_by_phase[3]), "0",
+         dropped_by_phase[3] == 0);
+  figure("backlog in the last " + std::to_string(window_rounds) + " rounds", std::to_string(end_backlog) + " rounds",
+         "below " + std::to_string(backlog_limit), end_backlog < backlog_limit);
+
+  const bool passed = faults.empty();
+  std::printf("recovery result: run=%s d=%d w=%d rounds=%llu records=%llu exact=%llu dropped=%llu lead=%llu "
+              "hold=%llu after=%llu quiet=%llu quiet_from=%u last_drop=%u fewest_ahead=%llu span=%llu "
+              "overrun_released=%d overrun_cleared=%d overrun_end=%d backlog=%llu end_backlog=%llu limit=%llu "
+              "worst_backlog=%u over=%llu checked=%llu input_stalls=%llu pass=%d\n",
+              setup.name.c_str(), setup.distance, setup.window, static_cast<unsigned long long>(rounds),
+              static_cast<unsigned long long>(meter.distinct()),
+              static_cast<unsigned long long>(h.scoreboard.compared()),
+              static_cast<unsigned long long>(meter.holes()), static_cast<unsigned long long>(dropped_by_phase[0]),
+              static_cast<unsigned long long>(dropped_by_phase[1]),
+              static_cast<unsigned long long>(dropped_by_phase[2]),
+              static_cast<unsigned long long>(dropped_by_phase[3]), quiet_first, last_hole,
+              static_cast<unsigned long long>(fewest_ahead == UINT64_MAX ? 0 : fewest_ahead),
+              static_cast<unsigned long long>(spans), overrun_released ? 1 : 0, overrun_cleared ? 1 : 0,
+              overrun_end ? 1 : 0, static_cast<unsigned long long>(largest),
+              static_cast<unsigned long long>(end_backlog), static_cast<unsigned long long>(backlog_limit),
+              worst_backlog, static_cast<unsigned long long>(meter.over()),
+              static_cast<unsigned long long>(meter.checked()), static_cast<unsigned long long>(input_stalls),
+              passed ? 1 : 0);
+  std::fflush(stdout);
+
+  if (!passed) {
+    std::string text;
+    for (const std::string& fault : faults) text += (text.empty() ? "" : "; ") + fault;
+    h.fail(setup.name + ": " + text);
+  }
 }
 
 }  // namespace
@@ -1196,6 +1468,9 @@ const std::vector<TestCase>& measurement_list() {
       {"sustain_classes_d15", 17, 211, 4000000000ULL, sustain_classes_d15},
       {"sustain_spatial_d15", 17, 212, 4000000000ULL, sustain_spatial_d15},
       {"sustain_sweep",       17, 213, 4000000000ULL, sustain_sweep},
+      {"sustain_long_d17",         17, 214, 4000000000ULL, sustain_long_d17},
+      {"sustain_long_spatial_d15", 17, 215, 4000000000ULL, sustain_long_spatial_d15},
+      {"overrun_recovery_d17",     17, 216, 4000000000ULL, overrun_recovery_d17},
   };
   return runs;
 }

@@ -9,6 +9,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 
 def parse_run(text):
@@ -18,27 +19,40 @@ def parse_run(text):
     return name, plusargs, label
 
 
+RESULT_PREFIXES = ("sustain result: ", "recovery result: ")
+
+
 def run_one(binary, flags, logs, run):
     name, plusargs, label = run
     log = os.path.join(logs, label + ".log")
+    start = time.monotonic()
     with open(log, "w") as output:
         status = subprocess.call([binary, f"+test={name}"] + plusargs + flags, stdout=output, stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
     result = None
     line = ""
     with open(log) as text:
         for row in text:
-            if row.startswith("sustain result: "):
-                result = dict(item.split("=", 1) for item in row[len("sustain result: "):].split())
+            for prefix in RESULT_PREFIXES:
+                if row.startswith(prefix):
+                    result = dict(item.split("=", 1) for item in row[len(prefix):].split())
+                    result["kind"] = prefix.split()[0]
             if re.match(r"^(PASS|FAIL) ", row):
                 line = row.strip()
-    return label, status, result, line, log
+    return label, status, result, line, log, seconds
+
+
+# A run without a result line is listed with the sustained runs
+def is_recovery(outcome):
+    result = outcome[2]
+    return result is not None and result["kind"] == "recovery"
 
 
 def top_table(outcomes):
     header = ("run", "rounds", "exact", "dropped", "OVERRUN", "over bound", "worst stall/bound", "backlog",
               "by quarter", "WORST_BACKLOG", "WORST_LATENCY", "dispatch mean/max", "input stalls", "result")
     rows = [header]
-    for label, status, result, line, log in outcomes:
+    for label, status, result, line, log, seconds in outcomes:
         if result is None:
             rows.append((label,) + ("-",) * 12 + ("FAIL (no result line, log " + log + ")",))
             continue
@@ -61,9 +75,34 @@ def top_table(outcomes):
     return rows
 
 
+def recovery_table(outcomes):
+    header = ("run", "rounds", "exact", "dropped", "before/in/after hold", "at the end", "last dropped",
+              "OVERRUN rise/clear/end", "end backlog/limit", "largest backlog", "WORST_BACKLOG", "result")
+    rows = [header]
+    for label, status, result, line, log, seconds in outcomes:
+        if result is None:
+            rows.append((label,) + ("-",) * 10 + ("FAIL (no result line, log " + log + ")",))
+            continue
+        rows.append((
+            label,
+            result["rounds"],
+            f"{result['exact']} of {result['records']}",
+            result["dropped"],
+            f"{result['lead']}/{result['hold']}/{result['after']}",
+            f"{result['quiet']} from round {result['quiet_from']}",
+            result["last_drop"],
+            f"{result['overrun_released']}/{result['overrun_cleared']}/{result['overrun_end']}",
+            f"{result['end_backlog']}/{result['limit']}",
+            result["backlog"],
+            result["worst_backlog"],
+            "PASS" if status == 0 and result["pass"] == "1" else "FAIL",
+        ))
+    return rows
+
+
 def sweep_table(outcomes):
     points = {}
-    for label, status, result, line, log in outcomes:
+    for label, status, result, line, log, seconds in outcomes:
         if result is None:
             key = (int(re.search(r"_d(\d+)_", label + "_").group(1)), None)
             points.setdefault(key, []).append((status, None))
@@ -123,7 +162,19 @@ def main():
     outcomes.sort(key=lambda outcome: order[outcome[0]])
 
     print()
-    print_rows(sweep_table(outcomes) if options.sweep else top_table(outcomes))
+    if options.sweep:
+        print_rows(sweep_table(outcomes))
+    else:
+        sustained = [o for o in outcomes if not is_recovery(o)]
+        recovering = [o for o in outcomes if is_recovery(o)]
+        if sustained:
+            print_rows(top_table(sustained))
+        if sustained and recovering:
+            print()
+        if recovering:
+            print_rows(recovery_table(recovering))
+    print()
+    print("run times: " + ", ".join(f"{o[0]} {o[5]:.0f} s" for o in outcomes))
     failed = [o[0] for o in outcomes if o[1] != 0 or o[2] is None or o[2]["pass"] != "1"]
     if failed:
         print(f"failed: {' '.join(failed)}")
