@@ -29,9 +29,10 @@ The issues are summarized in the table below.
    * - 2
      - Stall bound missed with random weight classes at d = 15 and 17
        (``make sustain-top``, ``make sustain-sweep``, ``make reconfig``,
-       ``make throughput``) and in one bank at d = 7
+       ``make throughput``) and in one bank at d = 7, and pool overruns
+       at d = 17 in runs of 10,000 rounds (``make sustain-long``)
      - missed target
-     - late records
+     - late records, dropped rounds
    * - 3
      - Sustained window range limited to ``w >= d``
      - feature limited
@@ -121,9 +122,10 @@ The issues are summarized in the table below.
 2 Output stall with random weight classes
 -----------------------------------------
 
-With random weight classes the decoder keeps up at every distance without
-dropping a round, but at d = 15 and 17 records can wait longer than one
-window. ``make sustain-top`` runs each bank below for 2,400 rounds at one
+With random weight classes the decoder drops no round in runs of 2,400
+rounds at any distance, but at d = 15 and 17 records can wait longer than
+one window, and in longer runs at d = 17 the pool overruns. ``make
+sustain-top`` runs each bank below for 2,400 rounds at one
 round per 96 cycles and 0.3 % phenomenological noise, with every record
 compared with the model. Its figures are listed below, per kind of bank.
 
@@ -196,6 +198,82 @@ window unit, as listed below.
        1816de0)
      - none
      - 80 to 649, worst 5,544
+
+``make sustain-long`` runs six banks at d = w = 17 with random spatial and
+time classes and four at d = w = 15 with random spatial classes and time
+class 0, 10,000 rounds each under the same conditions. No bank passes. Its
+figures are listed below.
+
+.. list-table:: Long runs with random weight classes (``make sustain-long``)
+   :header-rows: 1
+   :widths: 22 14 18 22 24
+
+   * - Bank
+     - Dropped rounds
+     - Records over the bound
+     - Worst stall against the bound
+     - Largest backlog in rounds
+   * - d = 17, bank 0
+     - 0
+     - 2,807
+     - 7,854 against 3,264
+     - 111
+   * - d = 17, bank 1
+     - 5
+     - 1,940
+     - 8,186 against 3,264
+     - 115
+   * - d = 17, bank 2
+     - 5,783
+     - 9,001
+     - 64,015 against 3,264
+     - 690
+   * - d = 17, bank 3
+     - 0
+     - 184
+     - 4,770 against 3,264
+     - 81
+   * - d = 17, bank 4
+     - 0
+     - 171
+     - 4,099 against 3,264
+     - 73
+   * - d = 17, bank 5
+     - 0
+     - 1,044
+     - 6,090 against 3,264
+     - 93
+   * - d = 15, time class 0, bank 0
+     - 0
+     - 757
+     - 5,124 against 2,880
+     - 81
+   * - d = 15, time class 0, bank 1
+     - 0
+     - 1,469
+     - 6,218 against 2,880
+     - 93
+   * - d = 15, time class 0, bank 2
+     - 0
+     - 995
+     - 5,841 against 2,880
+     - 87
+   * - d = 15, time class 0, bank 3
+     - 0
+     - 1,178
+     - 6,745 against 2,880
+     - 98
+
+Bank 2 at d = 17 overruns the pool in its second quarter and never
+recovers, and its backlog grows to 690 rounds. Every record of every run
+was bit-exact with the model. ``overrun_recovery_d17`` of the same target
+holds TREADY low for 256 rounds at d = w = 17, which drops 150 rounds, and
+then keeps it high for 9,344 rounds. The drops do not end. 4,265 rounds are
+dropped after the hold and 3,326 in the last 4,000 rounds, OVERRUN is set
+again after its clear, and the backlog in the last 34 rounds reaches 389
+rounds against the limit of 68, so the run fails. Its records are
+bit-exact, and every dropped round met at least 149 rounds owing records
+at its first beat.
 
 3 Sustained window range
 ------------------------

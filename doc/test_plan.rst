@@ -1107,6 +1107,20 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - no dropped round, no output stall longer than one window, every
        record bit-exact and in order
      - ``sustain-top``
+   * - Sustained windows, long runs
+     - d = w = 17 with random spatial and time classes, six banks, and
+       d = w = 15 with random spatial classes and time class 0, four banks,
+       10,000 rounds every 96 cycles at 0.3% noise, TREADY high
+     - no dropped round, no output stall longer than one window, every
+       record bit-exact and in order
+     - ``sustain-long``
+   * - Overrun recovery
+     - d = w = 17 with random spatial and time classes, rounds every 96
+       cycles at 0.3% noise, TREADY low until the pool overruns and high
+       for the remaining 9,344 rounds
+     - no dropped round in the last 4,000 rounds, OVERRUN clear after its
+       clear, backlog below 4w at the end, every record bit-exact
+     - ``sustain-long``
    * - Coverage
      - the runs of the regression on the builds with coverage
      - 90% of lines and branch arms, every cover point hit
@@ -1188,6 +1202,55 @@ stall against the bound, the dropped rounds and the worst backlog for each
 distance. The window d - 1 is not run. Validation rejects it with SUSTAIN at
 every distance, and the ports offer no other way to arm it, so the table
 lists it as not run.
+
+``make sustain-long`` runs ``sustain_long_d17`` on six banks (``+bank=0``
+to ``+bank=5``, seeds 5101 to 5106) and ``sustain_long_spatial_d15`` on four
+(seeds 5201 to 5204), set up and judged as the runs of ``make sustain-top``,
+for 10,000 rounds each (``CQ_SUSTAIN_LONG_ROUNDS``). It also runs
+``overrun_recovery_d17``. The runs share ``SUSTAIN_LONG_JOBS`` slots, four by
+default, and the target prints a table for the sustained runs and one for
+the recovery run, with the wall time of every run. It fails when any run
+fails or ends without its result line.
+
+``overrun_recovery_d17`` arms one bank of random spatial and time classes at
+d = w = 17 (seed 5301) and sends 10,000 rounds (``CQ_RECOVERY_ROUNDS``, at
+least 6,656) at 0.3% noise, one every 96 cycles with no jitter. TREADY is
+high for the first 400 rounds, low from the first beat of round 401 for 256
+rounds, four times ``POOL_DEPTH``, and high from round 657 to the end. The
+hold outlasts the pool, the ring and both record buffers, and it ends long
+before the pieces of the dropped run could fill the words of the descriptor
+queue. ``PARAM`` must give a pool of 64 rounds. When TREADY rises,
+``CNT_DROPPED`` and OVERRUN must show the drops, and OVERRUN is cleared. It
+is cleared again at the first beat of round 6,001, the first of the last
+4,000 rounds. The run passes under the conditions below.
+
+.. list-table:: Pass conditions of overrun_recovery_d17
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Source
+   * - no dropped round in the last 4,000 rounds
+     - records with HOLE, by round number
+   * - OVERRUN stays clear after the second clear
+     - ``ERR_STATUS`` read 8 cycles after the clear and after the last
+       record
+   * - backlog below 4w (68 rounds) at the end
+     - rounds accepted less records sent after every cycle while the last
+       2w rounds are accepted. A record within its stall bound leaves fewer
+       than 4w rounds behind it.
+   * - every record bit-exact, none lost, repeated or misordered
+     - records compared with the model in the same run
+   * - every dropped round flagged
+     - ``CNT_DROPPED`` equal to the records with HOLE, SPAN from the model,
+       and some record with SPAN
+   * - every dropped round met a full pool
+     - at least ``POOL_DEPTH`` accepted rounds owing their records at its
+       first beat, because every round in the pool owes its record
+
+The stall of every record is printed with the hold cycles left out, but it
+is not judged, because the backlog of the hold is worked off with TREADY
+high and exceeds the bound on any design.
 
 ``make reconfig`` first runs ``window_sweep_d5``, which sends 1,000 rounds
 (``CQ_SWEEP_ROUNDS``) at 0.3% with TREADY high at every accepted window of
