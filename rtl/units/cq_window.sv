@@ -131,7 +131,7 @@ module cq_window
 
   // The scanner walks one slice a cycle from the slice after the commit
   // layers of the newest queued window. It holds a formed window back while
-  // both queue entries are taken.
+  // every queue entry is taken.
   scan_state_e                scan_state;
   logic         [ RING_W-1:0] scan_base;
   logic         [ RING_W-1:0] scan_index;
@@ -493,8 +493,8 @@ module cq_window
         .write_data       (write_data)
     );
 
-    // The window of the newer entry starts after the commit layers of the
-    // older one, so its loaded count is taken past them
+    // The window of a newer entry starts after the commit layers of the
+    // older ones, so its loaded count is taken past them
     assign stream_loaded[g] = loaded_count - graph_offset[g];
 
     cq_window_stream #(

@@ -43,64 +43,82 @@ module cq_window_queue
   // Entries
   // ===========================================================================
 
-  // Two entries, so every index below is one bit and the other entry is its
-  // complement
-  localparam int Entries = 2;
+  // Entries are counted from the oldest. Each graph keeps how many live
+  // entries it has taken and finished, and the queue how many have sent
+  // their commit rounds. A release lowers every count in the cycle it frees
+  // the oldest slot, so no count can point at a slot that is pushed again.
+  cq_geometry_t [WINDOW_ENTRIES-1:0]                     entry_geometry;
+  logic         [WINDOW_ENTRIES-1:0][       STAMP_W-1:0] entry_stamp;
+  logic         [WINDOW_ENTRIES-1:0][        RING_W-1:0] entry_first;
 
-  logic         [Entries-1:0]              entry_valid;
-  cq_geometry_t [Entries-1:0]              entry_geometry;
-  logic         [Entries-1:0][STAMP_W-1:0] entry_stamp;
-  logic         [Entries-1:0][ RING_W-1:0] entry_first;
-  logic         [Entries-1:0][ GRAPHS-1:0] entry_dispatched;
-  logic         [Entries-1:0][ GRAPHS-1:0] entry_finished;
-  logic         [Entries-1:0]              entry_commit_started;
-  logic         [Entries-1:0]              entry_commit_sent;
+  logic         [ WINDOW_SLOT_W-1:0]                     oldest;
+  logic         [WINDOW_COUNT_W-1:0]                     live;
+  logic         [        GRAPHS-1:0][WINDOW_COUNT_W-1:0] taken;
+  logic         [        GRAPHS-1:0][WINDOW_COUNT_W-1:0] finished;
+  logic         [WINDOW_COUNT_W-1:0]                     sent;
 
-  logic                                    oldest;
-  logic                                    push_index;
-  logic                                    commit_entry;
-  logic         [ GRAPHS-1:0]              graph_next;
-  logic         [ GRAPHS-1:0]              graph_entry;
-  logic         [ RING_W-1:0]              oldest_commit;
-  logic         [ RING_W-1:0]              newest_commit;
+  logic         [ WINDOW_SLOT_W-1:0]                     push_slot;
+  logic         [ WINDOW_SLOT_W-1:0]                     commit_slot;
+  logic         [        GRAPHS-1:0][ WINDOW_SLOT_W-1:0] dispatch_slot;
+  logic         [WINDOW_ENTRIES-1:0][ WINDOW_SLOT_W-1:0] position_slot;
+  logic         [  WINDOW_ENTRIES:0][        RING_W-1:0] offset_before;
 
-  assign push_index = oldest ^ entry_valid[oldest];
-  assign entry_free = !(entry_valid[0] && entry_valid[1]);
-  assign oldest_commit = entry_valid[oldest] ? RING_W'(entry_geometry[oldest].commit_layers) : '0;
-  assign newest_commit = entry_valid[!oldest] ? RING_W'(entry_geometry[!oldest].commit_layers) : '0;
-  assign queued_commit = oldest_commit + newest_commit;
+  function automatic logic [WINDOW_SLOT_W-1:0] slot_at(input logic [WINDOW_SLOT_W-1:0] base,
+                                                       input logic [WINDOW_COUNT_W-1:0] position);
+    int sum;
+    sum = int'(base) + int'(position);
+    if (sum >= WINDOW_ENTRIES) sum -= WINDOW_ENTRIES;
+    return WINDOW_SLOT_W'(sum);
+  endfunction
+
+  assign push_slot        = slot_at(oldest, live);
+  assign commit_slot      = slot_at(oldest, sent);
+  assign entry_free       = (live != WINDOW_COUNT_W'(WINDOW_ENTRIES));
+
+  // Commit layers of the entries older than each position
+  assign offset_before[0] = '0;
+
+  for (genvar p = 0; p < WINDOW_ENTRIES; p++) begin : g_offset
+    assign position_slot[p] = slot_at(oldest, WINDOW_COUNT_W'(p));
+    assign offset_before[p+1] = offset_before[p] +
+        RING_W'(entry_geometry[position_slot[p]].commit_layers);
+  end
+
+  assign queued_commit = offset_before[live];
 
   // ===========================================================================
   // Dispatch and release
   // ===========================================================================
 
-  // Each graph takes the entries in order, so it can run one entry ahead of
-  // the other graph but never two
+  // Each graph takes the entries in order, so it can run as many entries
+  // ahead of the other graph as the queue holds beyond the oldest
   for (genvar g = 0; g < GRAPHS; g++) begin : g_graph
-    assign dispatch[g] = graph_idle[g] && entry_valid[graph_next[g]] &&
-        !entry_dispatched[graph_next[g]][g];
-    assign dispatch_geometry[g] = entry_geometry[graph_next[g]];
-    assign dispatch_first[g] = entry_first[graph_next[g]];
-    assign graph_commit_sent[g] = entry_commit_sent[graph_entry[g]];
-    assign graph_offset[g] = (graph_entry[g] != oldest) ? oldest_commit : '0;
+    assign dispatch_slot[g]     = slot_at(oldest, taken[g]);
+    assign dispatch[g]          = graph_idle[g] && (taken[g] != live);
+    assign dispatch_geometry[g] = entry_geometry[dispatch_slot[g]];
+    assign dispatch_first[g]    = entry_first[dispatch_slot[g]];
+    assign graph_commit_sent[g] = (sent >= taken[g]);
+
+    // The offset and the loaded count of cq_window both drop on the clock
+    // edge of a release, so the stream gate never sees one without the other
+    assign graph_offset[g]      = (taken[g] == '0) ? '0 : offset_before[taken[g]-1'b1];
   end
 
-  assign release_window = entry_valid[oldest] && (entry_finished[oldest] == '1);
+  assign release_window = (finished[GRAPH_X] != '0) && (finished[GRAPH_Z] != '0) && (sent != '0);
   assign release_commit = entry_geometry[oldest].commit_layers;
 
   // ===========================================================================
   // Commit order
   // ===========================================================================
 
-  // The first dispatch of an entry starts its commit rounds, and the rounds
-  // of the older entry go first
-  assign commit_start = !commit_busy && entry_valid[commit_entry] &&
-      (entry_dispatched[commit_entry] != '0) && !entry_commit_started[commit_entry];
+  // The first dispatch of an entry starts its commit rounds, once the rounds
+  // of every older entry are sent
+  assign commit_start   = !commit_busy && ((taken[GRAPH_X] > sent) || (taken[GRAPH_Z] > sent));
 
-  assign commit_first = entry_first[commit_entry];
-  assign commit_layers = entry_geometry[commit_entry].commit_layers;
-  assign commit_closure = entry_geometry[commit_entry].closure;
-  assign commit_stamp = entry_stamp[commit_entry];
+  assign commit_first   = entry_first[commit_slot];
+  assign commit_layers  = entry_geometry[commit_slot].commit_layers;
+  assign commit_closure = entry_geometry[commit_slot].closure;
+  assign commit_stamp   = entry_stamp[commit_slot];
 
   // ===========================================================================
   // Entry state
@@ -108,55 +126,33 @@ module cq_window_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry_valid          <= '0;
-      entry_dispatched     <= '0;
-      entry_finished       <= '0;
-      entry_commit_started <= '0;
-      entry_commit_sent    <= '0;
-      oldest               <= 1'b0;
-      commit_entry         <= 1'b0;
-      commit_busy          <= 1'b0;
-      graph_next           <= '0;
-      graph_entry          <= '0;
+      oldest      <= '0;
+      live        <= '0;
+      taken       <= '0;
+      finished    <= '0;
+      sent        <= '0;
+      commit_busy <= 1'b0;
     end else begin
-      if (push) begin
-        entry_valid[push_index]          <= 1'b1;
-        entry_dispatched[push_index]     <= '0;
-        entry_finished[push_index]       <= '0;
-        entry_commit_started[push_index] <= 1'b0;
-        entry_commit_sent[push_index]    <= 1'b0;
-      end
-
-      if (release_window) begin
-        entry_valid[oldest] <= 1'b0;
-        oldest              <= !oldest;
-      end
+      if (release_window) oldest <= slot_at(oldest, WINDOW_COUNT_W'(1));
+      live <= live + WINDOW_COUNT_W'(push) - WINDOW_COUNT_W'(release_window);
 
       for (int g = 0; g < GRAPHS; g++) begin
-        if (dispatch[g]) begin
-          entry_dispatched[graph_next[g]][g] <= 1'b1;
-          graph_entry[g]                     <= graph_next[g];
-          graph_next[g]                      <= !graph_next[g];
-        end
-        if (graph_finish[g]) entry_finished[graph_entry[g]][g] <= 1'b1;
+        taken[g] <= taken[g] + WINDOW_COUNT_W'(dispatch[g]) - WINDOW_COUNT_W'(release_window);
+        finished[g] <= finished[g] + WINDOW_COUNT_W'(graph_finish[g]) -
+            WINDOW_COUNT_W'(release_window);
       end
 
-      if (commit_start) begin
-        entry_commit_started[commit_entry] <= 1'b1;
-        commit_busy                        <= 1'b1;
-      end else if (commit_done) begin
-        entry_commit_sent[commit_entry] <= 1'b1;
-        commit_entry                    <= !commit_entry;
-        commit_busy                     <= 1'b0;
-      end
+      sent <= sent + WINDOW_COUNT_W'(commit_done) - WINDOW_COUNT_W'(release_window);
+      if (commit_start) commit_busy <= 1'b1;
+      else if (commit_done) commit_busy <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (push) begin
-      entry_geometry[push_index] <= push_geometry;
-      entry_stamp[push_index]    <= push_stamp;
-      entry_first[push_index]    <= push_first;
+      entry_geometry[push_slot] <= push_geometry;
+      entry_stamp[push_slot]    <= push_stamp;
+      entry_first[push_slot]    <= push_first;
     end
   end
 
