@@ -47,6 +47,19 @@ module cq_cover_points
     input logic     desc_ready,
     input cq_desc_t desc,
 
+    // window queue, counted from the oldest entry, and commit rounds
+    input logic [        GRAPHS-1:0]                     window_dispatch,
+    input logic [        GRAPHS-1:0][WINDOW_COUNT_W-1:0] window_taken,
+    input logic [        GRAPHS-1:0][WINDOW_COUNT_W-1:0] window_finished,
+    input logic [        GRAPHS-1:0]                     window_streaming,
+    input logic [        GRAPHS-1:0]                     window_grown,
+    input logic [WINDOW_COUNT_W-1:0]                     window_live,
+    input logic [WINDOW_COUNT_W-1:0]                     window_sent,
+    input logic                                          window_release,
+    input logic                                          commit_valid,
+    input logic                                          commit_ready,
+    input logic                                          frame_full,
+
     // engines
     input logic         [GRAPHS-1:0]                 grow_valid,
     input logic         [GRAPHS-1:0]                 grow_ready,
@@ -537,6 +550,37 @@ module cq_cover_points
   cover property (|window_epoch);
 
   // ===========================================================================
+  // Window queue
+  // ===========================================================================
+  // A graph takes the newest of three entries while the other has not
+  // finished the oldest. The commit rounds of a graph's own entry wait for a
+  // frame buffer after its growth has ended. The oldest entry is released
+  // while a graph streams the newest of three.
+  logic [GRAPHS-1:0] window_lead_two;
+  logic [GRAPHS-1:0] window_commit_full;
+  logic [GRAPHS-1:0] window_newest_streams;
+
+  localparam logic [WINDOW_COUNT_W-1:0] NewestTaken = WINDOW_COUNT_W'(WINDOW_ENTRIES);
+
+  for (genvar g = 0; g < GRAPHS; g++) begin : g_window
+    assign window_lead_two[g] = window_dispatch[g] && window_taken[g] == NewestTaken - 1'b1 &&
+        window_finished[1-g] == '0;
+    assign window_commit_full[g] = window_grown[g] && window_sent + 1'b1 == window_taken[g] &&
+        commit_valid && !commit_ready && frame_full;
+    assign window_newest_streams[g] = window_streaming[g] && window_live == NewestTaken &&
+        window_taken[g] == NewestTaken;
+  end
+
+  cover_window_lead_two :
+  cover property (|window_lead_two);
+
+  cover_window_commit_frame_full :
+  cover property (|window_commit_full);
+
+  cover_window_release_newest_streams :
+  cover property (window_release && |window_newest_streams);
+
+  // ===========================================================================
   // Status byte of a record
   // ===========================================================================
   cover_status_gap :
@@ -954,6 +998,23 @@ bind cq_top cq_cover_points u_cover_points (
     .desc_valid(desc_if.valid),
     .desc_ready(desc_if.ready),
     .desc(desc_if.desc),
+    .window_dispatch(u_window.dispatch),
+    .window_taken(u_window.u_queue.taken),
+    .window_finished(u_window.u_queue.finished),
+    .window_streaming({
+      u_window.pass_state[1] == u_window.PASS_GROW || u_window.pass_state[1] == u_window.PASS_PEEL,
+      u_window.pass_state[0] == u_window.PASS_GROW || u_window.pass_state[0] == u_window.PASS_PEEL
+    }),
+    .window_grown({
+      u_window.pass_state[1] == u_window.PASS_GROW_WAIT && u_window.grow_done_seen[1],
+      u_window.pass_state[0] == u_window.PASS_GROW_WAIT && u_window.grow_done_seen[0]
+    }),
+    .window_live(u_window.u_queue.live),
+    .window_sent(u_window.u_queue.sent),
+    .window_release(u_window.release_window),
+    .commit_valid(commit_if.valid),
+    .commit_ready(commit_if.ready),
+    .frame_full(!u_frame.fill_open && u_frame.buffer_active[u_frame.fill_buffer]),
     .grow_valid({grow_defect_if[1].valid, grow_defect_if[0].valid}),
     .grow_ready({grow_defect_if[1].ready, grow_defect_if[0].ready}),
     .grow_geometry({grow_defect_if[1].geometry, grow_defect_if[0].geometry}),

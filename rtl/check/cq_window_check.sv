@@ -33,19 +33,28 @@ module cq_window_check
     input logic                    hole_alloc,
     input logic [HOLE_COUNT_W-1:0] hole_left,
 
-    // window queue, entries in slots 0 and 1
-    input logic               push,
-    input logic               push_slot,
-    input logic [ RING_W-1:0] queued_commit,
-    input logic               release_window,
-    input logic               release_slot,
-    input logic [LAYER_W-1:0] release_commit,
+    // ring event writes
+    input logic              write_x,
+    input logic              write_z,
+    input logic [RING_W-1:0] write_slice,
+
+    // window queue
+    input logic                             push,
+    input logic         [WINDOW_SLOT_W-1:0] push_slot,
+    input cq_geometry_t                     push_geometry,
+    input logic         [       RING_W-1:0] queued_commit,
+    input logic                             release_window,
+    input logic         [WINDOW_SLOT_W-1:0] release_slot,
+    input logic         [      LAYER_W-1:0] release_commit,
 
     // dispatch and finish, per graph
-    input logic [GRAPHS-1:0]              dispatch,
-    input logic [GRAPHS-1:0]              graph_finish,
-    input logic [GRAPHS-1:0]              graph_busy,
-    input logic [GRAPHS-1:0][LAYER_W-1:0] graph_layers,
+    input logic         [GRAPHS-1:0]                    dispatch,
+    input logic         [GRAPHS-1:0][WINDOW_SLOT_W-1:0] dispatch_slot,
+    input cq_geometry_t [GRAPHS-1:0]                    dispatch_geometry,
+    input logic         [GRAPHS-1:0][       RING_W-1:0] dispatch_first,
+    input logic         [GRAPHS-1:0]                    graph_finish,
+    input logic         [GRAPHS-1:0]                    graph_busy,
+    input logic         [GRAPHS-1:0][      LAYER_W-1:0] graph_layers,
 
     // RAM requests, pool and ring
     input logic                           pool_read,
@@ -55,13 +64,13 @@ module cq_window_check
     input logic [GRAPHS-1:0][LAYER_W-1:0] ring_read_layer,
 
     // commit rounds
-    input logic                    commit_start,
-    input logic                    commit_slot,
-    input logic      [LAYER_W-1:0] commit_layers,
-    input logic                    commit_valid,
-    input logic                    commit_ready,
-    input cq_round_t               commit_round,
-    input logic                    commit_last,
+    input logic                          commit_start,
+    input logic      [WINDOW_SLOT_W-1:0] commit_slot,
+    input logic      [      LAYER_W-1:0] commit_layers,
+    input logic                          commit_valid,
+    input logic                          commit_ready,
+    input cq_round_t                     commit_round,
+    input logic                          commit_last,
 
     // defect streams, grow then peel per graph
     input logic         [2*GRAPHS-1:0] defect_valid,
@@ -122,21 +131,32 @@ module cq_window_check
   else $error("slice allocation without one source");
 
 
-  // Occupancy counted here from allocations and releases, because the
-  // count register of the reduced build cannot hold more than RING_SLICES
+  // Occupancy, head and tail are kept here from allocations and releases,
+  // because the count register of the reduced build cannot hold more than
+  // RING_SLICES
   int occupancy;
+  int ring_head;
+  int ring_tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupancy <= 0;
+      ring_head <= 0;
+      ring_tail <= 0;
     end else begin
       occupancy <= occupancy + (alloc ? 1 : 0) - (release_window ? int'(release_commit) : 0);
+      if (alloc) ring_tail <= (ring_tail + 1) % RING_SLICES;
+      if (release_window) ring_head <= (ring_head + int'(release_commit)) % RING_SLICES;
     end
   end
 
   ring_not_overfull :
   assert property (occupancy <= RING_SLICES && occupancy == int'(alloc_count))
   else $error("ring holds %0d slices, count %0d", occupancy, alloc_count);
+
+  ring_pointers :
+  assert property (int'(head) == ring_head && int'(tail) == ring_tail)
+  else $error("ring head %0d and tail %0d, expected %0d and %0d", head, tail, ring_head, ring_tail);
 
   alloc_needs_room :
   assert property (alloc |-> room)
@@ -159,19 +179,43 @@ module cq_window_check
   assert property (push |-> int'(scan_base) == (int'(head) + int'(queued_commit)) % RING_SLICES)
   else $error("window starts at slice %0d, not after the queued windows", scan_base);
 
+  // ---------------------------------------------------------------------------
+  // Loaded slices
+  // ---------------------------------------------------------------------------
+  // A copied slice is loaded for a graph by the ring write of that graph, and
+  // a slice of a dropped run on its allocation
+  logic [GRAPHS-1:0][RING_SLICES-1:0] slice_loaded;
+  logic                               alloc_hole;
+
+  assign alloc_hole = (load_accept && desc.hole) || hole_alloc;
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      for (int g = 0; g < GRAPHS; g++) slice_loaded[g][ring_tail] <= alloc_hole;
+    end
+    if (write_x) slice_loaded[GRAPH_X][write_slice] <= 1'b1;
+    if (write_z) slice_loaded[GRAPH_Z][write_slice] <= 1'b1;
+  end
+
   // ===========================================================================
   // Window queue
   // ===========================================================================
   // Windows are numbered in the order they are formed. Window k takes queue
-  // slot k mod 2, and the counts below give the next window of each event.
-  int pushes;
-  int releases;
-  int commit_starts;
-  int commit_ends;
-  int commit_rounds;
-  int dispatches    [GRAPHS];
-  int finishes      [GRAPHS];
-  int rounds_sent   [     2];
+  // slot k mod WINDOW_ENTRIES, and the counts below give the next window of
+  // each event. The fields of each window are kept here by its number.
+  localparam int Tracked = WINDOW_ENTRIES + 1;
+  localparam int TrackedW = $clog2(Tracked);
+
+  int           pushes;
+  int           releases;
+  int           commit_starts;
+  int           commit_ends;
+  int           commit_rounds;
+  int           dispatches     [ GRAPHS];
+  int           finishes       [ GRAPHS];
+  int           rounds_sent    [Tracked];
+  cq_geometry_t window_geometry[Tracked];
+  int           window_first   [Tracked];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,8 +234,8 @@ module cq_window_check
       if (commit_valid && commit_ready) begin
         commit_rounds <= commit_last ? 0 : commit_rounds + 1;
         if (commit_last) begin
-          commit_ends                <= commit_ends + 1;
-          rounds_sent[commit_ends%2] <= commit_rounds + 1;
+          commit_ends                      <= commit_ends + 1;
+          rounds_sent[commit_ends%Tracked] <= commit_rounds + 1;
         end
       end
       for (int g = 0; g < GRAPHS; g++) begin
@@ -201,21 +245,55 @@ module cq_window_check
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (push) begin
+      window_geometry[pushes%Tracked] <= push_geometry;
+      window_first[pushes%Tracked]    <= int'(scan_base);
+    end
+  end
+
   push_into_free_slot :
-  assert property (push |-> pushes - releases < 2 && push_slot == pushes[0])
+  assert property (push |->
+      pushes - releases < WINDOW_ENTRIES && int'(push_slot) == pushes % WINDOW_ENTRIES)
   else $error("window %0d pushed into slot %0d of a full queue", pushes, push_slot);
 
   release_oldest :
-  assert property (release_window |-> releases < pushes && release_slot == releases[0])
+  assert property (release_window |->
+      releases < pushes && int'(release_slot) == releases % WINDOW_ENTRIES)
   else $error("release of window %0d from slot %0d", releases, release_slot);
 
   // Both graphs have finished the window, and its commit rounds were all sent
   release_after_both :
   assert property (release_window |->
       finishes[GRAPH_X] > releases && finishes[GRAPH_Z] > releases && commit_ends > releases &&
-      rounds_sent[releases % 2] == int'(release_commit))
+      rounds_sent[releases%Tracked] == int'(release_commit))
   else
     $error("window %0d released before both graphs finished it or its rounds were sent", releases);
+
+  // ---------------------------------------------------------------------------
+  // Span of the live windows
+  // ---------------------------------------------------------------------------
+  // A window holds the commit layers of the older live windows before it
+  // and its own layers from there
+  int live_span;
+  int live_offset;
+
+  always_comb begin
+    live_offset = 0;
+    live_span   = 0;
+    for (int k = 0; k < WINDOW_ENTRIES; k++) begin
+      if (releases + k < pushes) begin
+        if (live_offset + int'(window_geometry[(releases+k)%Tracked].layers) > live_span) begin
+          live_span = live_offset + int'(window_geometry[(releases+k)%Tracked].layers);
+        end
+        live_offset += int'(window_geometry[(releases+k)%Tracked].commit_layers);
+      end
+    end
+  end
+
+  entry_slices_fit :
+  assert property (int'(alloc_count) >= live_span && int'(alloc_count) <= RING_SLICES)
+  else $error("live windows span %0d slices, %0d allocated", live_span, alloc_count);
 
   for (genvar g = 0; g < GRAPHS; g++) begin : g_order
     dispatch_in_order :
@@ -223,9 +301,15 @@ module cq_window_check
         dispatches[g] < pushes)
     else $error("graph %0d dispatched window %0d out of order", g, dispatches[g]);
 
-    one_window_ahead :
-    assert property (dispatch[g] |-> dispatches[g] <= finishes[1-g] + 1)
-    else $error("graph %0d runs %0d windows ahead", g, dispatches[g] - finishes[1-g]);
+    // Each graph takes the next window by number, from its own slot, and at
+    // most two past the windows the other graph has finished
+    two_windows_ahead :
+    assert property (dispatch[g] |-> dispatches[g] <= finishes[1-g] + 2 &&
+        int'(dispatch_slot[g]) == dispatches[g] % WINDOW_ENTRIES &&
+        dispatch_geometry[g] == window_geometry[dispatches[g]%Tracked] &&
+        int'(dispatch_first[g]) == window_first[dispatches[g]%Tracked])
+    else
+      $error("graph %0d dispatched window %0d from slot %0d", g, dispatches[g], dispatch_slot[g]);
 
     finish_after_dispatch :
     assert property (graph_finish[g] |-> finishes[g] < dispatches[g])
@@ -288,12 +372,28 @@ module cq_window_check
     else $error("ring read of layer %0d outside the window", ring_read_layer[g]);
 
     // Carries flip layer 0 on its read, so this also keeps a carry behind
-    // the copy of its slice. The slice is counted from the ring head, which
-    // covers the window of the newer entry as well.
+    // the copy of its slice
     ring_read_loaded :
-    assert property (ring_read[g] |->
-        (int'(ring_read_slice[g]) - int'(head) + RING_SLICES) % RING_SLICES < int'(loaded_count))
+    assert property (ring_read[g] |-> slice_loaded[g][ring_read_slice[g]])
     else $error("ring read of slice %0d before it was loaded", ring_read_slice[g]);
+
+    // The read lies in the window the graph decodes, which is live, and in
+    // the allocated part of the ring
+    int                  window;
+    logic [TrackedW-1:0] window_index;
+    int                  first_offset;
+
+    assign window       = dispatches[g] - 1;
+    assign window_index = TrackedW'((dispatches[g] + Tracked - 1) % Tracked);
+    assign first_offset = (window_first[window_index] - ring_head + RING_SLICES) % RING_SLICES;
+
+    ring_read_live :
+    assert property (ring_read[g] |-> window >= releases && window < pushes &&
+        int'(ring_read_layer[g]) < int'(window_geometry[window_index].layers) &&
+        int'(ring_read_slice[g]) ==
+            (window_first[window_index] + int'(ring_read_layer[g])) % RING_SLICES &&
+        first_offset + int'(ring_read_layer[g]) < int'(alloc_count))
+    else $error("ring read of slice %0d outside window %0d", ring_read_slice[g], window);
   end
 
   // ===========================================================================
@@ -323,13 +423,17 @@ module cq_window_check
   ))
   else $error("commit round changed while stalled");
 
-  // The first dispatch of a window starts its rounds once the rounds of the
-  // older window are sent, and a window starts them once
+  // The first dispatch of a window starts its rounds once the rounds of
+  // every older window are sent, and a window starts them once
   commit_start_once :
   assert property (commit_start |-> commit_starts == commit_ends &&
-      commit_slot == commit_starts[0] &&
+      int'(commit_slot) == commit_starts % WINDOW_ENTRIES &&
       (dispatches[GRAPH_X] > commit_starts || dispatches[GRAPH_Z] > commit_starts))
   else $error("commit rounds of window %0d started out of turn", commit_starts);
+
+  commit_single_open :
+  assert property (commit_starts >= commit_ends && commit_starts - commit_ends <= 1)
+  else $error("%0d windows with commit rounds open", commit_starts - commit_ends);
 
   commit_only_in_window :
   assert property (commit_valid |-> commit_ends < commit_starts)
@@ -428,13 +532,20 @@ bind cq_window cq_window_check u_window_check (
     .load_accept(u_load.accept),
     .hole_alloc(u_load.hole_alloc),
     .hole_left(u_load.hole_left),
+    .write_x(write_x),
+    .write_z(write_z),
+    .write_slice(write_slice),
     .push(push),
-    .push_slot(u_queue.push_index),
+    .push_slot(u_queue.push_slot),
+    .push_geometry(formed_geometry),
     .queued_commit(queued_commit),
     .release_window(release_window),
     .release_slot(u_queue.oldest),
     .release_commit(release_commit),
     .dispatch(dispatch),
+    .dispatch_slot(u_queue.dispatch_slot),
+    .dispatch_geometry(dispatch_geometry),
+    .dispatch_first(dispatch_first),
     .graph_finish(graph_finish),
     .graph_busy(graph_busy),
     .graph_layers({geometry[1].layers, geometry[0].layers}),
@@ -444,7 +555,7 @@ bind cq_window cq_window_check u_window_check (
     .ring_read_slice(ring_read_slice),
     .ring_read_layer({g_graph[1].u_stream.read_layer_q, g_graph[0].u_stream.read_layer_q}),
     .commit_start(commit_start),
-    .commit_slot(u_queue.commit_entry),
+    .commit_slot(u_queue.commit_slot),
     .commit_layers(commit_layers),
     .commit_valid(commit_if.valid),
     .commit_ready(commit_if.ready),
