@@ -120,7 +120,7 @@ its own unit only.
      - ascending defect stream of one graph
    * - ``cq_window_queue``
      - ``cq_window``
-     - window queue of two entries, dispatch per graph, commit order and
+     - window queue of three entries, dispatch per graph, commit order and
        release
    * - ``cq_graph_query``
      - ``cq_graph``
@@ -579,9 +579,9 @@ selection of ``cq_sram_pkg`` picks. Instances count both graphs.
    * - slice ring, one per graph
      - ``cq_window``
      - 2
-     - 51 x 144
-     - 5 of 64 x 32
-     - 15 x 12
+     - 68 x 144
+     - 5 of 256 x 32
+     - 20 x 12
      - flops
    * - root table bank
      - ``cq_uf_bank``
@@ -733,14 +733,26 @@ four entries can move per cycle.
 5.1 Slice ring
 ~~~~~~~~~~~~~~
 
-The ring holds ``RING_SLICES`` (``3*MAX_DISTANCE``) slices per graph, one
+The ring holds ``RING_SLICES`` (``4*MAX_DISTANCE``) slices per graph, one
 RAM word of ``STAB_MAX`` event bits per slice. A window of ``2w`` layers
-takes at most ``2*MAX_DISTANCE`` of them, so the ``w`` new slices of the
-next window can be allocated and copied from the pool while the current
-window is decoded. At ``MAX_DISTANCE`` 17 the copy of 17 rounds takes about
-100 cycles, which would otherwise lie between two decodes. This holds for
-normal windows. A closure commits every layer it holds, so the window after
-it may still wait for part of its copy.
+takes at most ``2*MAX_DISTANCE`` of them. While the oldest of three normal
+windows is decoded, the ring holds its ``2w`` slices and the ``w`` new
+slices of each newer window, so the window after next is allocated, copied
+from the pool and formed before the oldest is released. At
+``MAX_DISTANCE`` 17 the copy of 17 rounds takes about 100 cycles, which
+would otherwise lie between two decodes.
+
+A closure commits every layer it holds, so the window after it shares no
+slice with it and needs up to ``2w`` new slices. When one of the two older
+windows is a closure of more than ``w`` layers, the three windows span more
+than ``4w`` slices, up to ``6w`` when both are closures of ``2w`` layers.
+At ``w = MAX_DISTANCE`` the window after next then waits for the release
+of the oldest. The loader allocates a slice only while the ring has room,
+so no live slice is overwritten, and the release of the oldest window
+never depends on a newer one.
+
+At ``MAX_DISTANCE`` 17 the ring of each graph takes five 256 x 32 macros
+in one row, so it does not set ``NEXT_READ``.
 
 ``cq_window_load`` takes a descriptor from the queue head when the ring has
 room, allocates the slice at the tail, and copies the events of a stored
@@ -749,7 +761,8 @@ into one empty slice per round, carrying the hole flag, and keeps its flags
 on its first round and FINAL on its last. A run starts only once every copy
 has landed, so slices become loaded in ring order. The ring keeps two
 counts, allocated and loaded, and both drop by the commit layers when a
-window is released. The round descriptor of every slice is kept in flops.
+window is released. The round descriptor of every slice is kept in flops,
+68 of them at ``MAX_DISTANCE`` 17.
 
 5.2 Window formation and dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -779,35 +792,72 @@ the bank of the segment. ``cq_window_check`` asserts that every window
 ends at a slice that holds the newest round of its descriptor
 (``window_top_newest``).
 
-Formed windows enter a window queue of two entries, in order. Each entry
-holds the kind, layers, commit layers, top, stamp, bank, distance and
-first slice of its window, a dispatched and a finished bit per graph, and
-whether its commit rounds have started and whether they have all been
-sent. A dispatch is the first of its entry when no graph has dispatched the
-entry yet, and only the first starts the commit rounds. The scanner forms the next window only while an entry is free, and
-starts from the slice after the commit layers of the newest entry.
+Formed windows enter a window queue of ``WINDOW_ENTRIES`` (3) entries, in
+order. Each entry holds the kind, layers, commit layers, top, stamp, bank,
+distance and first slice of its window. The scanner forms the next window
+only while an entry is free, and starts from the slice after the commit
+layers of the newest entry.
+
+The queue counts its entries from the oldest. It keeps the number of live
+entries, for each graph the number of live entries that the graph has
+dispatched and finished, and the number of live entries whose commit
+rounds were all sent. A release lowers every count by one in the cycle it
+frees the oldest slot, so a slot that is filled again can never be skipped
+or dispatched with the state of its last window.
 
 Each graph decodes the entries in order and on its own. A graph that is
 idle dispatches the oldest entry that it has not yet decoded, so a graph
-can run at most one window ahead of the other. The geometry, the masks and
+can run up to two windows ahead of the other. The geometry, the masks and
 the carries of a dispatch are those of the graph and the entry. The first
-dispatch of an entry starts its commit rounds, after those of the older
-entry. The oldest entry is released, advancing the ring head by its commit
-layers and freeing its entry, when both graphs have finished peeling it.
-The ring then holds the ``2w`` slices of the oldest entry and the new
-slices of the next one, at most ``3*MAX_DISTANCE``. Dead stabilizers and
-positions absent at the distance are masked out of the stream.
+dispatch of an entry starts its commit rounds once those of every older
+entry have been sent, so the rounds of only one entry are in flight at a
+time. The oldest entry is released, advancing the ring head by its commit
+layers and freeing its entry, when both graphs have finished peeling it
+and its commit rounds were sent. Dead stabilizers and positions absent at
+the distance are masked out of the stream.
+
+A graph two windows ahead grows its window at once. Its commit rounds wait
+for a free buffer of ``cq_frame``, which holds the records of the two older
+windows, and its peel waits for those rounds (``PASS_GROW_WAIT``). The
+buffer of the oldest window is freed once the slower graph has peeled it
+and its records have been sent, so every wait is on an older window and no
+cycle of waits can form.
 
 The entries are kept in ``cq_window_queue``, where the kind of a window is
 held as the closure flag and top of its geometry. ``cq_window_check``
-numbers the windows in the order they are formed. It asserts that each
-graph dispatches them in order and at most one window past the finishes of
-the other graph (``one_window_ahead``), that the commit rounds of a window
-start once and only after those of the older window have been sent
-(``commit_start_once``), and that a window is released only once both
-graphs have finished it and all its commit rounds were sent
-(``release_after_both``). Ring occupancy is counted from allocations and
-releases and never exceeds ``RING_SLICES`` (``ring_not_overfull``).
+numbers the windows in the order they are formed and keeps its own count
+of allocated slices, its own ring head and tail, and a loaded bit per
+slice and graph. Its checks on the queue and the ring are listed below.
+
+.. list-table:: Window queue and ring checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``two_windows_ahead``
+     - each graph dispatches the windows in order, from the slot and with
+       the fields they were pushed with, and at most two past the windows
+       that the other graph has finished
+   * - ``commit_start_once``
+     - the commit rounds of a window start once, after those of every
+       older window have been sent
+   * - ``commit_single_open``
+     - at most one window has commit rounds started and not all sent
+   * - ``release_after_both``
+     - a window is released only once both graphs have finished it and all
+       its commit rounds were sent
+   * - ``ring_not_overfull``
+     - the allocated count follows allocations and releases and never
+       exceeds ``RING_SLICES``
+   * - ``entry_slices_fit``
+     - the allocated count is at least the span of the live windows
+   * - ``ring_read_loaded``
+     - a graph reads a slice only once its copy has been written to the
+       ring of that graph, or once it was allocated as a dropped round
+   * - ``ring_read_live``
+     - every ring read lies in the window that the graph decodes, which is
+       live, and inside the allocated part of the ring
 
 A window holds its records until both graphs have peeled it, so a record
 still waits for the slower graph of its own window. The faster graph
@@ -817,11 +867,12 @@ of each graph rather than the slower of the two.
 A window is dispatched as soon as its last slice is allocated and the
 window is formed, whether or not the pool copy of that slice has landed.
 The stream reads the layers in order, at most one per cycle, and holds each
-read until the loaded count of the ring covers the slice. For the newer
-entry the count is compared past the commit layers of the older one. A window of
-``2w`` layers therefore reaches its last layer well after the copy has
-landed, and only short closures wait. The checker asserts that no ring
-layer is read before its slice is loaded (``ring_read_loaded``).
+read until the loaded count of the ring covers the slice. For a newer entry
+the count is compared past the commit layers of every older entry. The
+loaded count and that offset both drop on the clock edge of a release, so a
+release while a graph streams a newer entry never lets a read pass a slice
+whose copy has not landed. A window of ``2w`` layers therefore reaches its
+last layer well after the copy has landed, and only short closures wait.
 
 Each graph runs the pass states below. Growth of a graph starts on its
 dispatch, while the commit rounds of the entry may still be being sent, and
@@ -873,7 +924,7 @@ flight).
 5.4 Commit rounds
 ~~~~~~~~~~~~~~~~~
 
-After the first dispatch of an entry, and once the commit rounds of the
+After the first dispatch of an entry, and once the commit rounds of every
 older entry are sent, ``cq_window`` sends one ``cq_round_t`` per commit
 layer of the entry to ``cq_frame``, in ring order, with ``last`` on the
 final one. The stamp of
@@ -1950,9 +2001,10 @@ moves. A frame takes no toggle while its pointer is on a decode whose
 commit rounds have not all arrived. A decode is complete when the ``done``
 of both graphs has closed its buffer. A
 buffer is freed once its decode is complete and every record of it has been
-sent to ``cq_egress``. With two buffers a graph that runs one window ahead
-can peel only once the buffer before the older window has been sent, and
-its growth runs meanwhile.
+sent to ``cq_egress``. With two buffers a graph that runs two windows ahead
+can peel only once the records of the oldest window have been sent and its
+buffer is free, and its growth runs meanwhile. The fill is then at most two
+decodes past the slower pointer.
 
 The round table holds the ``cq_round_t`` of every slot, slot ``s`` of
 buffer ``b`` at word ``b*LAYER_MAX + s``. A commit round is written from a

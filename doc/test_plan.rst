@@ -418,8 +418,8 @@ long hold is worked off with TREADY high and would exceed the bound on any
 design.
 
 The four lopsided tests load one graph at a time, so that the decode times
-of the two graphs differ widely and the lightly loaded graph can run a
-window ahead in a design whose graphs decode on their own. In a lock-step
+of the two graphs differ widely and the lightly loaded graph can run up
+to two windows ahead in a design whose graphs decode on their own. In a lock-step
 design they stress the same paths with one engine idle.
 
 2.2 Engine tests
@@ -1313,8 +1313,9 @@ wrappers, where the ports of the missing units are tied off. It observes
 unit boundaries only, apart from the phase register, fusion queue
 handshake, edge tokens, popped groups, steps per pass and support bank
 updates of ``cq_grow``, the head of the commit stage, walkers and request
-entries of ``cq_uf``, the tree slots and stream end of ``cq_peel`` and the
-record head of ``cq_frame``.
+entries of ``cq_uf``, the tree slots and stream end of ``cq_peel``, the
+queue counts and pass states of ``cq_window``, and the record head and
+fill buffer of ``cq_frame``.
 The cover points are listed below.
 
 .. list-table:: Cover points
@@ -1359,6 +1360,16 @@ The cover points are listed below.
        its top open and the boundary corrections discarded.
    * - ``cover_window_epoch_closure``
      - An epoch closure with a carrying open top is streamed.
+   * - ``cover_window_lead_two``
+     - A graph dispatches the newest of three queued windows while the
+       other graph has not finished the oldest.
+   * - ``cover_window_commit_frame_full``
+     - The commit rounds of a graph's window wait for a free buffer of
+       ``cq_frame`` while that graph has ended its growth and waits for
+       them.
+   * - ``cover_window_release_newest_streams``
+     - The oldest window is released while a graph streams the newest of
+       three queued windows.
    * - ``cover_status_gap`` to ``cover_status_final``
      - A record leaves with the GAP, DISCARD, HOLE, SPAN, TRANSITION,
        CLOSURE or FINAL bit of its status byte set (seven points).
