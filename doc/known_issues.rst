@@ -73,7 +73,7 @@ The issues are summarized in the table below.
      - verification scope
      - none
    * - 15
-     - Three RAM wrappers under half of their macros
+     - Four RAM wrappers under half of their macros
      - area
      - none
    * - 16
@@ -125,7 +125,8 @@ With random weight classes the decoder keeps up at every distance without
 dropping a round, but at d = 15 and 17 records can wait longer than one
 window. ``make sustain-top`` runs each bank below for 2,400 rounds at one
 round per 96 cycles and 0.3 % phenomenological noise, with every record
-compared with the model. Its figures are listed below, per kind of bank.
+compared with the model. Its figures on the window queue of three entries
+(commit bb1a8d6) are listed below, per kind of bank.
 
 .. list-table:: Stall bound with random weight classes (``make sustain-top``)
    :header-rows: 1
@@ -137,7 +138,7 @@ compared with the model. Its figures are listed below, per kind of bank.
      - Worst stall against the bound
    * - d = w = 17, spatial and time classes random
      - 0 of 4
-     - 80 to 649 of 2,400
+     - 80 to 596 of 2,400
      - 5,544 against 3,264
    * - d = w = 15, spatial and time classes random
      - 2 of 4
@@ -145,36 +146,69 @@ compared with the model. Its figures are listed below, per kind of bank.
      - 3,087 against 2,880
    * - d = w = 15, spatial classes random, time classes 0
      - 0 of 4
-     - 81 to 1,166 of 2,400
-     - 8,296 against 2,880
+     - 81 to 1,096 of 2,400
+     - 7,531 against 2,880
 
-No round was dropped in any of these runs, the largest backlog was 114
+No round was dropped in any of these runs, the largest backlog was 106
 rounds, and every record was bit-exact. ``make sustain-sweep`` (four banks
 of both kinds of class random at ``w = d``, 2,000 rounds each) passes every
 bank at d = 3, 5, 9, 11 and 13, three of four at 7 and 15 and none at 17.
 At d = 7 one bank has 7 records over the bound (worst 1,483 against 1,344
 cycles), at 15 one bank 90 (worst 5,182 against 2,880), and at 17 the banks
-have 27 to 864 (worst 6,474 against 3,264). ``reconfig_d17`` of ``make
-reconfig`` has 9 of 3,795 records over the bound, all in epochs of d = 15
-(worst 3,369 against 2,880), so ``make reconfig`` fails, and ``make
-throughput`` fails on its run of bank 0 of ``sustain_classes_d17``.
-Nothing is lost, duplicated or misordered.
+have 27 to 708 (worst 6,474 against 3,264). ``reconfig_d17`` of ``make
+reconfig`` has 9 of 3,795 records over the bound on commit 1816de0, all in
+epochs of d = 15 (worst 3,369 against 2,880), so ``make reconfig`` fails,
+and ``make throughput`` fails on its run of bank 0 of
+``sustain_classes_d17``. Nothing is lost, duplicated or misordered.
 
-The two graphs decode the windows on their own, one at most one window
-ahead of the other. In bank 0 at d = 17 graph Z decodes a window in 1,513
-cycles on average and then waits 138 cycles before its next, and graph X
-decodes in 1,441 and waits 202 (the per-graph lines of the
-``sustain_classes_d17`` log). A graph that is a window ahead must wait for
-the other, and the window after next is formed only when the oldest window
-is released, because its new slices need the ring room that the oldest
-holds, and their copy takes about 100 cycles. The mean time per window is
-therefore 1,649 cycles against the 1,632 cycles of 17 rounds, a backlog of
-60 to 100 rounds builds up, and records of the slowest windows wait past
-the bound. A ring of ``4*MAX_DISTANCE`` slices, which would let the window
-after next be copied and formed while the oldest is still decoded, was not
-built. The single miss at d = 7 is one decode of more than a window.
+The two graphs decode the windows on their own, one up to two windows
+ahead of the other. In 10,000 rounds of bank 0 at d = 17 graph Z decodes a
+window in 1,507 cycles on average and then waits 148 cycles before its
+next, and graph X decodes in 1,456 and waits 199 (the per-graph lines of
+the ``sustain_classes_d17`` log). The run reads out every 1,000 rounds, so
+each 1,000 rounds form 57 normal windows and one closure of 31 layers, and
+a window arrives every 1,655 cycles on average. Both graphs keep to that
+rate, and the backlog does not grow over the run. The waits are for the
+last round of the next window.
 
-The four banks of ``sustain_classes_d17`` ran on three revisions of the
+Records go over the bound after a decode that takes much longer than a
+window. The slower graph then decodes the windows behind it one after
+another, and their records wait for it. The lead of the other graph starts
+only that graph's growth earlier, because its peel waits for a free record
+buffer of ``cq_frame``, so it shortens a stall only when slow windows of
+both graphs follow each other closely. The figures of the two queue depths
+are listed below.
+
+.. list-table:: Banks 0 and 1 of sustain_classes_d17, 10,000 rounds
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Window unit
+     - Bank
+     - Records over the bound, worst stall
+     - Largest backlog, mean decode and wait of X and Z
+   * - two entries, ring of ``3*MAX_DISTANCE`` slices (commit e8b03a6)
+     - 0
+     - 2,735, worst 8,282
+     - 114 rounds, X 1,447 and 207, Z 1,499 and 156 cycles
+   * - three entries, ring of ``4*MAX_DISTANCE`` slices (commit bb1a8d6)
+     - 0
+     - 2,099, worst 6,696
+     - 99 rounds, X 1,456 and 199, Z 1,507 and 148 cycles
+   * - two entries, ring of ``3*MAX_DISTANCE`` slices (commit e8b03a6)
+     - 1
+     - 131, worst 4,647
+     - 79 rounds, X 1,408 and 245, Z 1,400 and 253 cycles
+   * - three entries, ring of ``4*MAX_DISTANCE`` slices (commit bb1a8d6)
+     - 1
+     - 131, worst 4,647
+     - 79 rounds, X 1,409 and 243, Z 1,400 and 253 cycles
+
+No round was dropped in these runs. A third record buffer would let a
+graph that leads also peel ahead, but it changes the two-bit decode number
+and the buffer rule of architecture section 9, and it was not built.
+
+The four banks of ``sustain_classes_d17`` ran on four revisions of the
 window unit, as listed below.
 
 .. list-table:: Banks of sustain_classes_d17 by revision
@@ -196,6 +230,10 @@ window unit, as listed below.
        1816de0)
      - none
      - 80 to 649, worst 5,544
+   * - ring of ``4*MAX_DISTANCE`` slices and the window queue of three
+       entries (commit bb1a8d6)
+     - none
+     - 80 to 596, worst 5,544
 
 3 Sustained window range
 ------------------------
@@ -441,11 +479,14 @@ builds only.
 15 Macro fill
 -------------
 
-Three RAM wrappers fill less than half of their macros at ``MAX_DISTANCE``
-17 (``syn/README.rst`` section 3.2): the round table of ``cq_frame``
-(24 %), the time-edge support banks (41 %) and the fusion store parts of
-``cq_grow`` (47 %). The ring of ``cq_window``, which filled 48 % of its
-five macros at 34 words, fills 72 % at the 51 words of this revision.
+Four RAM wrappers fill less than half of their macros at ``MAX_DISTANCE``
+17: the round table of ``cq_frame`` (24 %), the time-edge support banks
+(41 %) and the fusion store parts of ``cq_grow`` (47 %), as
+``syn/README.rst`` section 3.2 gives them, and the ring of ``cq_window``
+(27 %). The ring holds 68 words of 144 bits in five 256 x 32 macros, which
+is the smallest area that the selection of ``cq_sram_pkg`` finds for it
+(481,335 um2 per graph, against 263,105 for the five 64 x 32 macros of a
+ring of 51 words). The synthesis of section 3.2 was not run again on it.
 
 16 Round table read queue
 -------------------------

@@ -17,9 +17,11 @@ target is listed there as well.
 Each figure is of the commit listed below. Where the commit checked out
 for a run is not recorded, the commit given is the first with the RTL that
 the run used, or the commit that entered the figure, as the last column
-says. The RTL of this revision is that of commit 1816de0, which added the
-window queue and the peel pointers of ``cq_frame``. The commits after it
-change the testbench, scripts outside the build and documents.
+says. Commit bb1a8d6 gave the window queue three entries and the slice
+ring ``4*MAX_DISTANCE`` slices. The figures below are of the RTL before
+it. On its RTL ``make test`` (159 passed), ``make formal``, the mutants of
+the window unit, ``make sustain-top`` and ``make sustain-sweep`` were run
+again, and the sustained-window figures are given in known issue 2.
 
 .. list-table:: Revision of each figure
    :header-rows: 1
