@@ -958,3 +958,82 @@ architecture before the RTL was written.
      - minor
      - Stated in the architecture as the cost of a closure.
      - none, performance only
+
+11 Window Queue of Three Entries
+--------------------------------
+
+A window queue of three entries and a ring of ``4*MAX_DISTANCE`` slices,
+so that the window after next is copied and formed while the oldest is
+decoded and a graph can run up to two windows ahead, was reviewed against
+the specification and the architecture before any RTL was written. The
+reviewer found record order, carries, window formation, bank locks and the
+frame pointers sound, and no cycle of waits, because every wait points to
+an older window and only one window has commit rounds open. The findings
+are listed below.
+
+.. list-table:: Findings on the window queue of three entries
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 85
+     - The ring of ``4w`` holds three normal windows only. After a closure
+       of more than ``w`` layers the window after next needs more slices
+       and waits for the release of the oldest.
+     - major
+     - The loader allocates only while the ring has room, as before, and
+       section 5.1 states the closure case, up to ``6w`` slices for two
+       closures of ``2w`` layers.
+     - ``entry_slices_fit`` and ``ring_not_overfull`` of
+       ``cq_window_check``, ``window_closure_ring_full_d5``
+   * - 86
+     - When the oldest window is released while a graph streams a newer
+       one, the loaded count and the offset past the older windows must
+       drop together, or a slice still being copied can be read.
+     - major
+     - Both drop on the clock edge of the registered release.
+       ``ring_read_loaded`` is decided from a loaded bit per slice kept in
+       the checker, and ``ring_read_live`` checks that a read lies in the
+       span of its window.
+     - ``ring_read_loaded``, ``ring_read_live``,
+       ``window_release_offset_d5``
+   * - 87
+     - The proposal gave no macro for the ring of 68 x 144.
+     - minor
+     - Five 256 x 32 macros in one row per graph, no next-read port, and
+       68 round descriptors in flops (section 4.2).
+     - ``make sta FLOW_VARIANT=units``, ``make pnr UNIT=cq_window``
+   * - 88
+     - How a graph finds the oldest entry it has not decoded when a slot is
+       used again was not defined.
+     - major
+     - The queue counts entries from the oldest: live, dispatched and
+       finished per graph, and sent. A release lowers every count in the
+       cycle it frees the slot.
+     - ``two_windows_ahead`` and ``commit_single_open``
+   * - 89
+     - The gain was not shown. A graph two ahead only grows, because its
+       peel waits for a record buffer.
+     - remark
+     - Measured before the merge, known issue 2.
+     - ``make sustain-top``, ``make sustain-long``
+   * - 90
+     - Reset while a graph leads by two windows.
+     - remark
+     - Every count of the queue is reset.
+     - ``window_reset_lead_two_d5``
+   * - 91
+     - Cover points for the new states were asked for.
+     - remark
+     - ``cover_window_lead_two``, ``cover_window_commit_frame_full`` and
+       ``cover_window_release_newest_streams``.
+     - ``make coverage``
+   * - 92
+     - Three epochs while a graph leads, with BUSY.
+     - remark
+     - None needed.
+     - ``window_lead_two_epochs_d5``
