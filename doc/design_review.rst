@@ -999,8 +999,11 @@ are listed below.
        ``ring_read_loaded`` is decided from a loaded bit per slice kept in
        the checker, and ``ring_read_live`` checks that a read lies in the
        span of its window.
-     - ``ring_read_loaded``, ``ring_read_live``,
-       ``window_release_offset_d5``
+     - ``ring_read_loaded`` and ``ring_read_live``. A copy in which the
+       offset drops one cycle before the count passes
+       ``window_release_offset_d5`` and the other window tests, because a
+       read then needs a short closure whose copy is still in flight, so
+       the assertions alone guard the hazard
    * - 87
      - The proposal gave no macro for the ring of 68 x 144.
      - minor

@@ -240,7 +240,8 @@ window unit, as listed below.
 ``make sustain-long`` runs six banks at d = w = 17 with random spatial and
 time classes and four at d = w = 15 with random spatial classes and time
 class 0, 10,000 rounds each under the same conditions. No bank passes. Its
-figures are listed below.
+figures on the window queue of three entries (commit f54b1d3) are listed
+below.
 
 .. list-table:: Long runs with random weight classes (``make sustain-long``)
    :header-rows: 1
@@ -253,19 +254,19 @@ figures are listed below.
      - Largest backlog in rounds
    * - d = 17, bank 0
      - 0
-     - 2,807
+     - 2,441
      - 7,854 against 3,264
      - 111
    * - d = 17, bank 1
-     - 5
-     - 1,940
-     - 8,186 against 3,264
-     - 115
+     - 0
+     - 1,587
+     - 7,982 against 3,264
+     - 111
    * - d = 17, bank 2
-     - 5,783
-     - 9,001
-     - 64,015 against 3,264
-     - 690
+     - 5,243
+     - 8,873
+     - 59,007 against 3,264
+     - 642
    * - d = 17, bank 3
      - 0
      - 184
@@ -273,7 +274,7 @@ figures are listed below.
      - 81
    * - d = 17, bank 4
      - 0
-     - 171
+     - 160
      - 4,099 against 3,264
      - 73
    * - d = 17, bank 5
@@ -283,35 +284,35 @@ figures are listed below.
      - 93
    * - d = 15, time class 0, bank 0
      - 0
-     - 757
+     - 590
      - 5,124 against 2,880
      - 81
    * - d = 15, time class 0, bank 1
      - 0
-     - 1,469
+     - 1,314
      - 6,218 against 2,880
      - 93
    * - d = 15, time class 0, bank 2
      - 0
-     - 995
+     - 969
      - 5,841 against 2,880
      - 87
    * - d = 15, time class 0, bank 3
      - 0
-     - 1,178
+     - 1,101
      - 6,745 against 2,880
      - 98
 
-Bank 2 at d = 17 overruns the pool in its second quarter and never
-recovers, and its backlog grows to 690 rounds. Every record of every run
-was bit-exact with the model. ``overrun_recovery_d17`` of the same target
-holds TREADY low for 256 rounds at d = w = 17, which drops 150 rounds, and
-then keeps it high for 9,344 rounds. The drops do not end. 4,265 rounds are
-dropped after the hold and 3,326 in the last 4,000 rounds, OVERRUN is set
-again after its clear, and the backlog in the last 34 rounds reaches 389
-rounds against the limit of 68, so the run fails. Its records are
-bit-exact, and every dropped round met at least 149 rounds owing records
-at its first beat.
+In bank 2 at d = 17 the graphs decode a window in 1,617 (X) and 1,655 (Z)
+cycles on average, so the bank cannot keep up with 17 rounds of 96 cycles.
+Its pool overruns in the second quarter and does not recover, and its
+backlog grows to 642 rounds. Every record of every run was bit-exact with
+the model. ``overrun_recovery_d17`` of the same target holds TREADY low
+for 256 rounds at d = w = 17, which drops 133 rounds, and then keeps it
+high. The drops do not end. 4,068 rounds are dropped after the hold, the
+last at round 9,992, OVERRUN is set again after its clear, and the backlog
+in the last 34 rounds reaches 278 rounds against the limit of 68, so the
+run fails. Its records are bit-exact.
 
 3 Sustained window range
 ------------------------
