@@ -1001,9 +1001,8 @@ are listed below.
        span of its window.
      - ``ring_read_loaded`` and ``ring_read_live``. A copy in which the
        offset drops one cycle before the count passes
-       ``window_release_offset_d5`` and the other window tests, because a
-       read then needs a short closure whose copy is still in flight, so
-       the assertions alone guard the hazard
+       ``window_release_offset_d5`` and the other window tests, so the
+       hazard is guarded by the assertions alone
    * - 87
      - The proposal gave no macro for the ring of 68 x 144.
      - minor
