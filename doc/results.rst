@@ -122,6 +122,21 @@ reconfiguration targets are listed below.
        against 2,880), 0 of 4 at d = 15 with time class 0 (81 to 1,166
        over, worst 8,296). Largest backlog 114 rounds (known issue 2)
      - ``make sustain-top``
+   * - Six banks at d = w = 17 with random spatial and time classes and
+       four at d = w = 15 with random spatial classes and time class 0,
+       0.3 %, 10,000 rounds, RTL of f54b1d3
+     - no overrun, no record over one window
+     - no bank passes. At d = 17 one bank drops 5,243 rounds, the others
+       none, with 160 to 2,441 records over the bound (worst 7,982
+       against 3,264). At d = 15, 590 to 1,314 over (worst 6,745 against
+       2,880). Every record bit-exact (known issue 2)
+     - ``make sustain-long``
+   * - Overrun at d = w = 17, random classes: TREADY low for 256 rounds,
+       then high, 10,000 rounds, RTL of f54b1d3
+     - the drops end and the backlog returns below one window
+     - the drops do not end (4,068 after the hold, the last at round
+       9,992), backlog 278 rounds at the end (known issue 2)
+     - ``make sustain-long`` (``overrun_recovery_d17``)
    * - Four banks at ``w = d`` for every odd d from 3 to 17, random
        spatial and time classes, 0.3 %, 2,000 rounds
      - no overrun, no record over one window
