@@ -133,7 +133,7 @@ reconfiguration targets are listed below.
      - ``make sustain-long``
    * - Overrun at d = w = 17, random classes: TREADY low for 256 rounds,
        then high, 10,000 rounds, RTL of f54b1d3
-     - the drops end and the backlog returns below one window
+     - an instance driven into overrun comes back out
      - the drops do not end (4,068 after the hold, the last at round
        9,992), backlog 278 rounds at the end (known issue 2)
      - ``make sustain-long`` (``overrun_recovery_d17``)
