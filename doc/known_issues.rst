@@ -314,6 +314,20 @@ last at round 9,992, OVERRUN is set again after its clear, and the backlog
 in the last 34 rounds reaches 278 rounds against the limit of 68, so the
 run fails. Its records are bit-exact.
 
+The engine, not the window queue, sets these figures. Copies of the
+growth unit with deeper lane buffers were measured with the random-class
+run of ``make profile`` (500 windows, every decode equal to the model).
+Result collectors and group FIFOs of 16 instead of 8 and lane rings of 16
+cut the mean decode from 1,402.9 to 1,264.2 cycles and the longest from
+3,190 to 2,691, for about 11,000 more cells per graph. With request
+buffers of 16 as well, the mean is 1,241.1, and with every depth 32 it is
+1,227.3. Past that the edge-token stream of one token per lane and cycle
+and the root table commits at the fence bound a pass. The deeper lanes
+were reviewed and not built. Before they are, the release floor must cover
+a defect that waits in its lane ring without request credit, the depth
+rules of a group FIFO apart from its collector must be given, and the
+checks of ``cq_grow`` must be run at those depths.
+
 3 Sustained window range
 ------------------------
 
