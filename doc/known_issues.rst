@@ -328,6 +328,12 @@ a defect that waits in its lane ring without request credit, the depth
 rules of a group FIFO apart from its collector must be given, and the
 checks of ``cq_grow`` must be run at those depths.
 
+A copy of the window queue whose offset past the older windows drops one
+cycle before the loaded count, at the release of the oldest window, passes
+every top-level test, ``window_release_offset_d5`` included. Only the
+assertions ``ring_read_loaded`` and ``ring_read_live`` would catch a read
+of a slice still in flight (design review finding 86).
+
 3 Sustained window range
 ------------------------
 
