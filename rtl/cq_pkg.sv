@@ -77,6 +77,8 @@ package cq_pkg;
   // ---------------------------------------------------------------------------
   localparam int POOL_DEPTH = 64;
   localparam int POOL_W = $clog2(POOL_DEPTH);
+  // Free slots that end a shed run of dropped rounds
+  localparam int POOL_RESUME = POOL_DEPTH / 2;
   localparam int DESC_DEPTH = 80;
   // Words of the descriptor RAM: DESC_DEPTH descriptors and the pieces of
   // dropped runs split at window tops. 256 words fill the macros that 80

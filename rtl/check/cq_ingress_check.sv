@@ -19,6 +19,7 @@ module cq_ingress_check
     // round stream
     input logic s_axis_tvalid,
     input logic s_axis_tready,
+    input logic first_final,
 
     // arming
     input logic pending,
@@ -52,6 +53,8 @@ module cq_ingress_check
     input logic                        accept_now,
     input logic [          POOL_W-1:0] alloc_slot,
     input logic [    POOL_COUNT_W-1:0] pool_count,
+    input logic                        shed,
+    input logic [    POOL_COUNT_W-1:0] stored_since_drop,
     input logic                        pool_write_enable,
     input logic [          POOL_W-1:0] pool_write_slot,
     input logic                        entry_valid,
@@ -203,6 +206,58 @@ module cq_ingress_check
   head_slot_complete :
   assert property (desc_valid && !desc.hole && pool_write_enable |-> pool_write_slot != desc.slot)
   else $error("descriptor visible before its events were written");
+
+  // ===========================================================================
+  // Pool shedding
+  // ===========================================================================
+  // Decision at the first beat, held until the packet resolves
+  logic first_full;
+  logic first_drop;
+  int   stored_next;
+
+  assign stored_next = accept_drop ? 0 : (int'(stored_since_drop) < POOL_DEPTH ?
+      int'(stored_since_drop) + 1 : POOL_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_full <= 1'b0;
+      first_drop <= 1'b0;
+    end else if (first_fire) begin
+      first_full <= (int'(pool_count) == POOL_DEPTH);
+      first_drop <= (int'(pool_count) == POOL_DEPTH) ||
+          (shed && !first_final && (POOL_DEPTH - int'(pool_count) < POOL_RESUME));
+    end
+  end
+
+  drop_when_decided :
+  assert property (accept_now && first_drop |-> accept_drop)
+  else $error("round stored though the pool was full, or short of room while shedding");
+
+  drop_only_when_decided :
+  assert property (accept_now && accept_drop |-> first_drop)
+  else $error("round dropped with room in the pool");
+
+  shed_set :
+  assert property (accept_now && accept_drop &&
+                   (shed || int'(stored_since_drop) < POOL_DEPTH) |=> shed)
+  else $error("shed not set by a repeated drop");
+
+  shed_clear :
+  assert property (accept_now && !(accept_drop &&
+                   (shed || int'(stored_since_drop) < POOL_DEPTH)) |=> !shed)
+  else $error("shed set after a stored round or an isolated drop");
+
+  shed_count_update :
+  assert property (accept_now |=> int'(stored_since_drop) == $past(stored_next))
+  else $error("stored round count not cleared by a drop or raised by a stored round");
+
+  shed_held :
+  assert property (!accept_now |=> $stable(shed) && $stable(stored_since_drop))
+  else $error("shed state changed without an accepted round");
+
+  shed_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !shed && int'(stored_since_drop) == POOL_DEPTH)
+  else $error("shed state not reset");
 
   // ===========================================================================
   // Pieces of split runs in the queue
@@ -360,6 +415,9 @@ module cq_ingress_check
   cover_overrun :
   cover property (dropped);
 
+  cover_shed_drop :
+  cover property (accept_now && accept_drop && !first_full);
+
   cover_long_run :
   cover property (desc_pop && desc.hole && desc.hole_count > 2);
 
@@ -387,6 +445,7 @@ bind cq_ingress cq_ingress_check #(
     .rst_n            (rst_n),
     .s_axis_tvalid    (s_axis_tvalid),
     .s_axis_tready    (s_axis_tready),
+    .first_final      (s_axis_tuser[TUSER_FINAL]),
     .pending          (arm_if.pending),
     .claim            (arm_if.claim),
     .activate         (arm_if.activate),
@@ -412,6 +471,8 @@ bind cq_ingress cq_ingress_check #(
     .accept_now       (accept_now),
     .alloc_slot       (alloc_slot),
     .pool_count       (pool_count),
+    .shed             (shed),
+    .stored_since_drop(stored_since_drop),
     .pool_write_enable(u_events.pool_write_enable),
     .pool_write_slot  (u_events.pool_write_address[POOL_W+WordW-1-:POOL_W]),
     .entry_valid      (entry_valid),

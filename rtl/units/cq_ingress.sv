@@ -151,8 +151,19 @@ module cq_ingress
   logic                       packet_bank;
   logic                       packet_transition;
   logic                       packet_prep;
-  logic                       packet_full;
+  logic                       packet_drop;
   logic      [    POOL_W-1:0] packet_slot;
+
+  logic                       shed;
+  logic      [PoolCountW-1:0] stored_since_drop;
+  logic                       pool_full;
+  logic                       pool_short;
+  logic                       drop_first;
+
+  // Drop decision at the first beat
+  assign pool_full  = (pool_count == PoolCountW'(POOL_DEPTH));
+  assign pool_short = (pool_count > PoolCountW'(POOL_DEPTH - POOL_RESUME));
+  assign drop_first = pool_full || (shed && !s_axis_tuser[TUSER_FINAL] && pool_short);
 
   // The event stage reads these for every beat of the packet, the first one
   // included, because they load on the edge that moves the first beat there.
@@ -164,7 +175,7 @@ module cq_ingress
       packet_bank       <= 1'b0;
       packet_transition <= 1'b0;
       packet_prep       <= 1'b0;
-      packet_full       <= 1'b0;
+      packet_drop       <= 1'b0;
       packet_slot       <= '0;
     end else if (first_fire) begin
       packet_round      <= tuser_round;
@@ -173,7 +184,7 @@ module cq_ingress
       packet_bank       <= claim_now ? arm_if.pending_bank : bank_if.active_bank;
       packet_transition <= reference_cleared || epoch_fresh || claim_now;
       packet_prep       <= reference_cleared;
-      packet_full       <= (pool_count == PoolCountW'(POOL_DEPTH));
+      packet_drop       <= drop_first;
       packet_slot       <= alloc_slot;
     end
   end
@@ -223,8 +234,8 @@ module cq_ingress
   // disarm completes before the next first beat can claim the bank again
   assign arm_if.claim       = (claim_now && !last_fire) || (claim_q && !(last_fire && !accept_now));
 
-  assign store_now          = accept_now && !packet_full;
-  assign drop_now           = accept_now && packet_full;
+  assign store_now          = accept_now && !packet_drop;
+  assign drop_now           = accept_now && packet_drop;
 
   assign arm_if.activate    = accept_now && claim_q;
   assign arm_if.accept      = accept_now;
@@ -303,6 +314,26 @@ module cq_ingress
     end
   end
 
+  // Shed state
+  // A round dropped less than POOL_DEPTH stored rounds after the previous
+  // drop sets shed, and rounds other than final readouts are then dropped
+  // until POOL_RESUME slots are free. One long hole decodes faster than the
+  // short holes of a pool that stays full.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shed              <= 1'b0;
+      stored_since_drop <= PoolCountW'(POOL_DEPTH);
+    end else if (drop_now) begin
+      shed              <= shed || (stored_since_drop < PoolCountW'(POOL_DEPTH));
+      stored_since_drop <= '0;
+    end else if (store_now) begin
+      shed <= 1'b0;
+      if (stored_since_drop != PoolCountW'(POOL_DEPTH)) begin
+        stored_since_drop <= stored_since_drop + 1'b1;
+      end
+    end
+  end
+
   // Pool allocation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -337,18 +368,18 @@ module cq_ingress
     flags_now                    = '0;
     flags_now[STATUS_GAP]        = gap_now;
     flags_now[STATUS_DISCARD]    = discard_pending;
-    flags_now[STATUS_HOLE]       = packet_full;
-    flags_now[STATUS_SPAN]       = !packet_full && hole_pending;
-    flags_now[STATUS_TRANSITION] = !packet_full && packet_transition;
+    flags_now[STATUS_HOLE]       = packet_drop;
+    flags_now[STATUS_SPAN]       = !packet_drop && hole_pending;
+    flags_now[STATUS_TRANSITION] = !packet_drop && packet_transition;
     flags_now[STATUS_FINAL]      = packet_final;
 
     entry_now.round              = packet_round;
     entry_now.epoch              = claim_q ? bank_if.epoch + 1'b1 : bank_if.epoch;
     entry_now.bank               = packet_bank;
     entry_now.distance           = bank_if.bank[packet_bank].distance;
-    entry_now.slot               = packet_full ? '0 : packet_slot;
-    entry_now.hole               = packet_full;
-    entry_now.hole_count         = packet_full ? HOLE_COUNT_W'(1) : '0;
+    entry_now.slot               = packet_drop ? '0 : packet_slot;
+    entry_now.hole               = packet_drop;
+    entry_now.hole_count         = packet_drop ? HOLE_COUNT_W'(1) : '0;
     entry_now.flags              = flags_now;
     entry_now.stamp              = status_if.now;
   end
@@ -442,7 +473,7 @@ module cq_ingress
       .accept_now       (accept_now),
       .packet_final     (packet_final),
       .packet_transition(packet_transition),
-      .packet_full      (packet_full),
+      .packet_drop      (packet_drop),
       .packet_slot      (packet_slot),
       .round_distance   (round_distance),
       .valid_mask       (valid_mask),

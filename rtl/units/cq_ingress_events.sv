@@ -21,7 +21,7 @@ module cq_ingress_events
     input logic                            accept_now,
     input logic                            packet_final,
     input logic                            packet_transition,
-    input logic                            packet_full,
+    input logic                            packet_drop,
     input logic [POOL_W-1:0]               packet_slot,
     input logic [DIST_W-1:0]               round_distance,
     input logic [GRAPHS-1:0][STAB_MAX-1:0] valid_mask,
@@ -177,7 +177,7 @@ module cq_ingress_events
     if (!rst_n) begin
       pool_write_enable <= 1'b0;
     end else begin
-      pool_write_enable <= stage_valid && !packet_full;
+      pool_write_enable <= stage_valid && !packet_drop;
     end
   end
 
