@@ -45,6 +45,9 @@ are used throughout.
    * - ``POOL_DEPTH``
      - rounds of events held by ingress
      - 64
+   * - ``POOL_RESUME``
+     - ``POOL_DEPTH/2``, free pool slots that end shedding
+     - 32
    * - ``DESC_DEPTH``
      - descriptors in the queue, stored rounds and runs of dropped rounds
      - 80
@@ -274,15 +277,26 @@ record carries the transition flag.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Events of stored rounds wait in a pool of ``POOL_DEPTH`` rounds until the
-window takes them. A round that is accepted while the pool is full is
-dropped. It still gets a slice and a record, with the hole flag and the
-OVERRUN error, but no events, and it leaves the reference unchanged. The
-next stored round therefore holds every syndrome change across the hole.
-A stored round carries the span flag when the accepted round before it was
-dropped and was not a final-readout round, so a final-readout round
-followed by dropped rounds also gives the span flag to the next stored
-round. Whether a round is dropped is decided when its first beat is taken,
-so a slot freed during the packet does not save it.
+window takes them. An accepted round is stored unless it is dropped. A
+round is dropped when the pool is full, or when ingress is shedding, the
+round is not a final-readout round and fewer than ``POOL_RESUME`` slots are
+free. A dropped round still gets a slice and a record, with the hole flag
+and the OVERRUN error, but no events, and it leaves the reference
+unchanged. The next stored round therefore holds every syndrome change
+across the hole. A stored round carries the span flag when the accepted
+round before it was dropped and was not a final-readout round, so a
+final-readout round followed by dropped rounds also gives the span flag to
+the next stored round. Whether a round is dropped is decided when its first
+beat is taken, so a slot freed during the packet does not save it.
+
+Ingress starts shedding at a dropped round that follows the previous
+dropped round by fewer than ``POOL_DEPTH`` stored rounds. It goes on
+shedding through the dropped rounds after it and stops at the next stored
+round. Reset ends shedding and counts as ``POOL_DEPTH`` stored rounds, so
+the first dropped round after reset does not start it. Only accepted
+rounds change this state. A persistent overrun therefore drops one long
+run while the window frees half of the pool, because windows with many
+short holes decode slower than windows with one long hole.
 
 Every accepted round takes a place in the descriptor queue until the window
 takes it. A stored round takes a descriptor and a word. Dropped rounds that
@@ -876,7 +890,8 @@ the bit is cleared.
    * - Bit
      - Set by
    * - OVERRUN
-     - a round dropped because the event pool was full
+     - a round dropped because the event pool was full or while shedding
+       (section 4.3)
    * - GAP
      - a round accepted with the gap flag
    * - DISCARD

@@ -48,6 +48,10 @@ extern "C" {
 #define CQ_PARAM_GROW_LANES_SHIFT    24
 #define CQ_PARAM_GROW_LANES_MASK     0x07000000u
 
+// Free slots of the event pool at which shedding ends, POOL_RESUME of
+// cq_pkg, half of the POOL_DEPTH field
+#define CQ_POOL_RESUME               32u
+
 // -----------------------------------------------------------------------------
 // CTRL bits
 // -----------------------------------------------------------------------------
