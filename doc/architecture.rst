@@ -256,10 +256,10 @@ allocation order.
 be stored or dropped (Interface Specification section 4.3), and holds the
 decision in ``packet_drop`` until the last beat. The round is dropped when
 ``pool_count`` equals ``POOL_DEPTH``, or when ``shed`` is set, the round is
-not a final-readout round and ``pool_count`` is above ``POOL_DEPTH -
-POOL_RESUME`` (32). ``stored_since_drop`` counts the rounds stored since
-the last dropped round and saturates at ``POOL_DEPTH``, the value it takes
-in reset. An accepted dropped round clears the count and sets ``shed``
+not a final-readout round and ``pool_count`` is above 32
+(``POOL_DEPTH - POOL_RESUME``). ``stored_since_drop`` counts the rounds
+stored since the last dropped round and saturates at ``POOL_DEPTH``, the
+value it takes in reset. An accepted dropped round clears the count and sets ``shed``
 when ``shed`` was set or the count was below ``POOL_DEPTH``. An accepted
 stored round clears ``shed``. ``cq_ingress_check`` asserts the decision in
 both directions and the update of both registers.
