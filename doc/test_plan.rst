@@ -1491,6 +1491,9 @@ The cover points are listed below.
        candidate.
    * - ``cover_overrun_recovery``
      - A stored round follows a run of dropped rounds.
+   * - ``cover_pool_shed``
+     - A first beat is decided as dropped while the pool has a free slot,
+       because the pool sheds after a repeated overrun.
    * - ``cover_disarm_during_claim``
      - ``CTRL.DISARM`` is written while a packet holds a claim.
    * - ``cover_locked_bank_write``

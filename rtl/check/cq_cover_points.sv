@@ -33,6 +33,7 @@ module cq_cover_points
     input logic              m_axis_tlast,
 
     // arming, banks and status events
+    input logic                                  shed_drop,
     input logic                                  claim,
     input logic                                  activate,
     input logic                                  pending_bank,
@@ -648,6 +649,9 @@ module cq_cover_points
   cover_overrun_recovery :
   cover property (desc_fire && !desc.hole && last_desc_hole);
 
+  cover_pool_shed :
+  cover property (shed_drop);
+
   // ===========================================================================
   // Arming and activation
   // ===========================================================================
@@ -995,6 +999,7 @@ bind cq_top cq_cover_points u_cover_points (
       status_if.gap,
       status_if.dropped
     }),
+    .shed_drop(u_ingress.first_fire && u_ingress.drop_first && !u_ingress.pool_full),
     .desc_valid(desc_if.valid),
     .desc_ready(desc_if.ready),
     .desc(desc_if.desc),
