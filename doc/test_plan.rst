@@ -133,7 +133,10 @@ rows expected to survive first, because they run their whole test or
 proof, and prints the results in table order. When a row ends, its copy
 and builds are removed and only its logs are kept in
 ``build/mutants/<id>``, because a copy with its builds takes up to about
-0.9 GB and the whole table would need tens of GB of disk.
+0.9 GB and the whole table would need tens of GB of disk. A whole run of the
+reduced top-level build and ``make mutants-pick`` leave out the top-level
+tests listed in ``dv/tests/known_failures.txt``, because they fail on the
+clean design and would count as a kill of every mutant.
 
 Most engine rows of the mutant table run on a third build of the engine
 testbench at MAX_DISTANCE 5 (``unit_engine_d5`` in the test column), because
@@ -446,6 +449,14 @@ regression. That branch runs at full size in the measurement builds.
        streams 80 rounds at 0.3% noise from the first cycle after reset,
        one round per 96 cycles, and every record must match the model with
        none dropped.
+   * - ``sustain_classes_d5``
+     - 5
+     - Bank 0 of the sustained runs of the reduced build (section 3): d = w
+       = 5 with random spatial and time classes (seed 5403), 1,000 rounds
+       one per 96 cycles at 0.3% noise, TREADY high. No round may be
+       dropped and no record may exceed the stall bound of 960 cycles.
+       The bank misses the bound on the current design and is listed in
+       ``dv/tests/known_failures.txt`` under known issue 2.
 
 Both stall tests keep TREADY low in a fifth of the cycles, and in half of
 them from the round before each switch to twelve rounds after it. TREADY is
@@ -1159,12 +1170,18 @@ regression. A zero-failure accuracy result is reported as an upper bound.
      - no dropped round, no output stall longer than one window, every
        record bit-exact and in order
      - ``sustain-long``
+   * - Sustained windows, reduced build
+     - ``MAX_DISTANCE`` 5, d = w = 5 with random spatial and time classes,
+       four banks, 1,000 rounds every 96 cycles at 0.3% noise, TREADY high
+     - no dropped round, no output stall longer than one window, every
+       record bit-exact and in order
+     - ``sustain-long``, bank 0 also ``test``
    * - Overrun recovery
-     - d = w = 17 with random spatial and time classes, rounds every 96
-       cycles at 0.3% noise, TREADY low until the pool overruns and high
-       for the remaining 9,344 rounds
-     - no dropped round in the last 4,000 rounds, OVERRUN clear after its
-       clear, backlog below 4w at the end, every record bit-exact
+     - d = w = 17 with random spatial and time classes, rounds 0 to 9,999
+       every 96 cycles at 0.3% noise, TREADY low for rounds 400 to 655,
+       on a bank that drops no round with TREADY high
+     - no dropped round in the last third, OVERRUN clear after its clear,
+       backlog below 4w at the end, every record bit-exact
      - ``sustain-long``
    * - Coverage
      - the runs of the regression on the builds with coverage
@@ -1251,23 +1268,47 @@ lists it as not run.
 ``make sustain-long`` runs ``sustain_long_d17`` on six banks (``+bank=0``
 to ``+bank=5``, seeds 5101 to 5106) and ``sustain_long_spatial_d15`` on four
 (seeds 5201 to 5204), set up and judged as the runs of ``make sustain-top``,
-for 10,000 rounds each (``CQ_SUSTAIN_LONG_ROUNDS``). It also runs
-``overrun_recovery_d17``. The runs share ``SUSTAIN_LONG_JOBS`` slots, four by
-default, and the target prints a table for the sustained runs and one for
-the recovery run, with the wall time of every run. It fails when any run
-fails or ends without its result line.
+for 10,000 rounds each (``CQ_SUSTAIN_LONG_ROUNDS``). On the measurement
+build of ``MAX_DISTANCE`` 5 it runs ``sustain_classes_d5`` on four banks at
+d = w = 5 with random spatial and time classes (seeds 5403 to 5406), 1,000
+rounds each (``CQ_SUSTAIN_D5_ROUNDS``), set up and judged in the same way.
+Bank 0 came from a search over seeds for a bank that exceeds the stall
+bound at d = 5, and the next three seeds were kept beside it. The four take
+about 35 s on one core, so bank 0 also runs in the regression. The target
+also runs ``overrun_recovery_d17`` and ``recovery_steady_d17``. The runs
+share ``SUSTAIN_LONG_JOBS`` slots, four by default, and the target prints a
+table for the sustained runs and one for the recovery runs, with the wall
+time of every run. It fails when any run fails or ends without its result
+line. A run given ``+bank_seed=N`` draws its classes and noise from seed
+``N`` in place of its bank's, which is how new banks are sought.
 
 ``overrun_recovery_d17`` arms one bank of random spatial and time classes at
-d = w = 17 (seed 5301) and sends 10,000 rounds (``CQ_RECOVERY_ROUNDS``, at
-least 6,656) at 0.3% noise, one every 96 cycles with no jitter. TREADY is
-high for the first 400 rounds, low from the first beat of round 401 for 256
-rounds, four times ``POOL_DEPTH``, and high from round 657 to the end. The
+d = w = 17 (seed 5301) for round 0. Nothing is dead, and both
+reference-valid masks are set at every position. It sends rounds 0 to 9,999
+(``CQ_RECOVERY_ROUNDS``, at least 6,656) at 0.3% data and measurement noise,
+each a packet of six beats back to back, the first beat of round r in cycle
+96 r after the start, with a final readout on the last round only. TREADY
+is high for rounds 0 to 399, low from the first beat of round 400 for 256
+rounds, four times ``POOL_DEPTH``, and high from round 656 to the end. The
 hold outlasts the pool, the ring and both record buffers, and it ends long
 before the pieces of the dropped run could fill the words of the descriptor
 queue. ``PARAM`` must give a pool of 64 rounds. When TREADY rises,
 ``CNT_DROPPED`` and OVERRUN must show the drops, and OVERRUN is cleared. It
-is cleared again at the first beat of round 6,001, the first of the last
-4,000 rounds. The run passes under the conditions below.
+is cleared again at the first beat of round 6,666, the first of the last
+third. ``recovery_steady_d17`` sends the same bank and rounds with TREADY
+high throughout and passes only when no round is dropped and every record
+is bit-exact, which shows that a drop after the hold comes from the overrun
+and not from the bank. The recovery run passes under the conditions below.
+
+Under the overrun rule of section 4.3 of the Chandalar-QEC Interface
+Specification, ingress drops a round whose first beat meets a full pool and
+then goes on dropping until ``POOL_RESUME`` (``POOL_DEPTH/2``, 32) slots are
+free, so an overrun drops one run of rounds. Only stored rounds hold pool
+slots, and each of them still owes its record, so the stored rounds owing
+records at a first beat bound the pool from above. The two pool conditions
+below follow from that. A round dropped after a dropped round needs only
+fewer than 32 free slots, so the full pool is required only of the first
+round of each run.
 
 .. list-table:: Pass conditions of overrun_recovery_d17
    :header-rows: 1
@@ -1275,7 +1316,7 @@ is cleared again at the first beat of round 6,001, the first of the last
 
    * - Condition
      - Source
-   * - no dropped round in the last 4,000 rounds
+   * - no dropped round in the last third, rounds 6,666 to 9,999
      - records with HOLE, by round number
    * - OVERRUN stays clear after the second clear
      - ``ERR_STATUS`` read 8 cycles after the clear and after the last
@@ -1289,9 +1330,13 @@ is cleared again at the first beat of round 6,001, the first of the last
    * - every dropped round flagged
      - ``CNT_DROPPED`` equal to the records with HOLE, SPAN from the model,
        and some record with SPAN
-   * - every dropped round met a full pool
-     - at least ``POOL_DEPTH`` accepted rounds owing their records at its
-       first beat, because every round in the pool owes its record
+   * - the first dropped round of a run met a full pool
+     - at least ``POOL_DEPTH`` (64) stored rounds owing their records at its
+       first beat, counted when its record leaves
+   * - every later dropped round of a run met fewer than ``POOL_RESUME``
+       free slots
+     - more than ``POOL_DEPTH - POOL_RESUME`` (32) stored rounds owing
+       their records at its first beat
 
 The stall of every record is printed with the hold cycles left out, but it
 is not judged, because the backlog of the hold is worked off with TREADY

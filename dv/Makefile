@@ -532,12 +532,15 @@ SUSTAIN_SWEEP_RUNS := $(foreach distance,3 5 7 9 11 13 15 17, \
 # six with random spatial and time classes at d = w = 17 and four with random
 # spatial classes and time class 0 at d = w = 15, held to the same rule as
 # sustain-top. The overrun recovery run at d = w = 17 holds TREADY low until
-# the pool overruns, and its length is CQ_RECOVERY_ROUNDS. Each run takes
-# about five minutes on one core.
+# the pool overruns, and recovery_steady_d17 runs its bank with TREADY high
+# throughout. Their length is CQ_RECOVERY_ROUNDS. Each of these runs takes
+# about five minutes on one core. Four banks at d = w = 5 run on the reduced
+# build for 1,000 rounds each (CQ_SUSTAIN_D5_ROUNDS).
 SUSTAIN_LONG_JOBS ?= 4
 SUSTAIN_LONG_RUNS := $(foreach bank,0 1 2 3 4 5,sustain_long_d17:bank=$(bank)) \
                      $(foreach bank,$(SUSTAIN_BANKS),sustain_long_spatial_d15:bank=$(bank)) \
-                     overrun_recovery_d17
+                     overrun_recovery_d17 recovery_steady_d17 \
+                     $(foreach bank,$(SUSTAIN_BANKS),d5/sustain_classes_d5:bank=$(bank))
 
 .PHONY: sustain-top sustain-sweep sustain-long
 
@@ -549,8 +552,9 @@ sustain-sweep: build-meas-d17
 	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_sweep \
 	  --jobs $(SUSTAIN_SWEEP_JOBS) --flags "$(MEAS_RUN_FLAGS)" --sweep $(SUSTAIN_SWEEP_RUNS)
 
-sustain-long: build-meas-d17
-	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --logs $(MEAS_LOGS)/sustain_long \
+sustain-long: build-meas-d5 build-meas-d17
+	python3 $(TB_DIR)/sustain_runs.py --binary $(BUILD_MEAS)/d17/Vcq_top --build d5=$(BUILD_MEAS)/d5/Vcq_top \
+	  --logs $(MEAS_LOGS)/sustain_long \
 	  --jobs $(SUSTAIN_LONG_JOBS) --flags "$(MEAS_RUN_FLAGS)" $(SUSTAIN_LONG_RUNS)
 
 # Every run goes ahead when an earlier one fails, and the target fails after

@@ -973,11 +973,21 @@ def run(args):
 # kept in build/mutants/costs. The top-level build lists its tests, the
 # others print a PASS line for each test of a whole run.
 
+# Top-level tests of the reduced build listed as known failures, which fail
+# on the clean design and so cannot tell a mutant apart
+def known_top_d5():
+    with open(os.path.join(ROOT, "dv", "tests", "known_failures.txt")) as handle:
+        names = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
+    return {name[len("d5_"):] for name in names if name.startswith("d5_")}
+
+
 def bench_tests(build, copy):
     binary = os.path.join(copy, BUILDS[build])
     if build == "top_d5":
+        known = known_top_d5()
         return [f"top_d5:{name}" for name in
-                subprocess.run([binary, "+list"], capture_output=True, text=True, check=True).stdout.split()]
+                subprocess.run([binary, "+list"], capture_output=True, text=True, check=True).stdout.split()
+                if name not in known]
     if build == "unit_support":
         return ["unit_support:support_random"]
     bench = "unit_engine" if build in ("unit_engine", "unit_engine_events") else build

@@ -92,7 +92,13 @@ case "$bench" in
       timed "$binary" +test="$name" "${run_flags[@]}" > "$log" 2>&1
       verdict $?
     fi
+    # A known failure of the regression fails on the clean design as well,
+    # so it is left out of a whole run to avoid a kill of every mutant
+    known=$(grep -v '^#' "$dv/tests/known_failures.txt" | awk '{ print $1 }' | sed -n 's/^d5_//p')
     for test_name in $("$binary" +list); do
+      if echo "$known" | grep -qx "$test_name"; then
+        continue
+      fi
       timed "$binary" +test="$test_name" "${run_flags[@]}" > "$log" 2>&1
       status=$?
       if [ $status -ne 0 ] || ! grep -qE '^PASS ' "$log"; then

@@ -1015,20 +1015,26 @@ cqm::Bank class_bank(const Harness& h, const SustainSetup& setup) {
   return bank;
 }
 
-void sustain_run(Harness& h, const SustainSetup& setup) {
+// Reset, no jitter and no gaps, the bank armed for the first round, and the
+// noise of the bank
+Noise paced_start(Harness& h, const SustainSetup& setup, uint32_t first_round) {
   start(h);
   allow_drops(h);
   h.pacing.jitter = 0;
   h.pacing.inside_gap = 0;
-
-  uint32_t round = 1;
-  arm_bank(h, class_bank(h, setup), round);
+  arm_bank(h, class_bank(h, setup), first_round);
 
   Noise noise(h.patch, setup.seed + 1000);
   noise.set_rates(OPERATING_RATE, OPERATING_RATE);
   noise.set_junk(true);
   noise.set_distance(setup.distance);
   h.cuts = default_cuts(h.patch, setup.distance);
+  return noise;
+}
+
+void sustain_run(Harness& h, const SustainSetup& setup) {
+  uint32_t round = 1;
+  Noise noise = paced_start(h, setup, round);
 
   // backlog after every cycle, by quarter of the rounds accepted
   SavedHooks saved(h);
@@ -1109,8 +1115,9 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
               static_cast<unsigned long long>(largest), static_cast<unsigned long long>(quarter_worst[0]),
               static_cast<unsigned long long>(quarter_worst[1]), static_cast<unsigned long long>(quarter_worst[2]),
               static_cast<unsigned long long>(quarter_worst[3]), worst_backlog, worst_latency);
-  // per graph, first grow beat to peel done, and the wait before the next decode
-  for (int graph = 0; graph < 2; graph++) {
+  // per graph, first grow beat to peel done, and the wait before the next
+  // decode, from the probe of the measurement builds
+  for (int graph = 0; graph < 2 && decodes > 0; graph++) {
     const std::vector<uint64_t>& starts = decode_events.dispatched[graph];
     const std::vector<uint64_t>& ends = decode_events.peeled[graph];
     const size_t count = std::min(starts.size(), ends.size());
@@ -1125,8 +1132,9 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
                 graph == 0 ? "X" : "Z", count, static_cast<double>(busy) / decodes_done,
                 static_cast<double>(idle) / decodes_done);
   }
-  std::printf("window dispatch: %zu decodes, mean %.1f, longest %llu cycles between consecutive ones\n", decodes,
-              gap_mean, static_cast<unsigned long long>(gap_max));
+  if (decodes > 0)
+    std::printf("window dispatch: %zu decodes, mean %.1f, longest %llu cycles between consecutive ones\n", decodes,
+                gap_mean, static_cast<unsigned long long>(gap_max));
   for (const StallCase& item : meter.first_over())
     std::printf("over the stall bound: round %u, %llu cycles against %llu\n", item.round,
                 static_cast<unsigned long long>(item.stall), static_cast<unsigned long long>(item.bound));
@@ -1161,6 +1169,12 @@ void sustain_run(Harness& h, const SustainSetup& setup) {
   if (!passed) h.fail(setup.name + " bank " + std::to_string(setup.bank) + " did not sustain one round per 96 cycles");
 }
 
+// +bank_seed=N draws the classes and noise from a seed outside the listed
+// banks, as when new banks are sought
+uint64_t bank_seed(Harness& h, uint64_t fallback) {
+  return static_cast<uint64_t>(plusarg_number(h, "+bank_seed=", 1, 0x7FFFFFFF, static_cast<int>(fallback)));
+}
+
 // Banks of a configuration chosen with +bank=N, four unless given, and the
 // run length from the environment
 SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool random_time, uint64_t seed_base,
@@ -1171,7 +1185,7 @@ SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool rand
   setup.distance = distance;
   setup.window = distance;
   setup.random_time = random_time;
-  setup.seed = seed_base + static_cast<uint64_t>(setup.bank);
+  setup.seed = bank_seed(h, seed_base + static_cast<uint64_t>(setup.bank));
   setup.rounds = setting(length, rounds);
   return setup;
 }
@@ -1179,6 +1193,10 @@ SustainSetup sustain_setup(Harness& h, const char* name, int distance, bool rand
 void sustain_classes_d17(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d17", 17, true, 4401)); }
 void sustain_classes_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_classes_d15", 15, true, 4501)); }
 void sustain_spatial_d15(Harness& h) { sustain_run(h, sustain_setup(h, "sustain_spatial_d15", 15, false, 4601)); }
+
+// Bank 0 of the reduced build came from a search for a bank over the stall
+// bound at d = w = 5, and the three seeds after it were kept beside it
+constexpr uint64_t SUSTAIN_D5_SEED = 5403;
 
 // Long runs, six banks at d = 17 and four at d = 15 with time class 0
 void sustain_long_d17(Harness& h) {
@@ -1201,58 +1219,53 @@ void sustain_sweep(Harness& h) {
 // -----------------------------------------------------------------------------
 // Overrun recovery
 // -----------------------------------------------------------------------------
-// POOL_DEPTH of the interface parameters, checked against PARAM
+// Pool of the interface parameters, the depth checked against PARAM. After a
+// dropped round, ingress stores again only once POOL_RESUME slots are free.
 constexpr uint64_t POOL_DEPTH = 64;
+constexpr uint64_t POOL_RESUME = POOL_DEPTH / 2;
 
 // TREADY is held low for four pool depths of rounds. The hold outlasts the
-// pool, the ring of 3 * MAX_DISTANCE slices and both record buffers, so the
+// pool, the ring of 4 * MAX_DISTANCE slices and both record buffers, so the
 // pool overruns, and it ends long before the pieces of the dropped run fill
 // the words of the descriptor queue and the input has to wait.
-constexpr uint64_t LEAD_ROUNDS = 400;
-constexpr uint64_t HOLD_ROUNDS = 4 * POOL_DEPTH;
+constexpr uint32_t LEAD_ROUNDS = 400;
+constexpr uint32_t HOLD_ROUNDS = 4 * POOL_DEPTH;
 constexpr uint64_t RELEASE_ROUNDS_MIN = 6000;
-constexpr uint64_t QUIET_ROUNDS = 4000;
 
-// Full size with random spatial and time classes, one round per 96 cycles,
-// TREADY low until the pool overruns and high for the rest of the run.
-// OVERRUN is cleared when TREADY rises and again at the first of the last
-// QUIET_ROUNDS rounds, in which nothing may be dropped.
-void overrun_recovery_d17(Harness& h) {
+// The bank drops no round in 10,000 rounds with TREADY high throughout, as
+// recovery_steady_d17 shows, so a drop after the hold comes from the overrun
+constexpr uint64_t RECOVERY_SEED = 5301;
+
+// Full size with random spatial and time classes, rounds 0 to N - 1 one per
+// 96 cycles and a final readout at the last. With a hold, TREADY is low from
+// the first beat of round LEAD_ROUNDS for hold_rounds rounds, and OVERRUN is
+// cleared when it rises. OVERRUN is cleared again at the first round of the
+// last third, in which nothing may be dropped.
+void recovery_run(Harness& h, const char* name, uint32_t hold_rounds) {
   SustainSetup setup;
-  setup.name = "overrun_recovery_d17";
+  setup.name = name;
   setup.distance = h.patch.max_distance();
   setup.window = setup.distance;
   setup.random_time = true;
-  setup.seed = 5301;
+  setup.seed = bank_seed(h, RECOVERY_SEED);
   setup.rounds = setting("CQ_RECOVERY_ROUNDS", 10000);
   const uint64_t rounds = setup.rounds;
   if (rounds < LEAD_ROUNDS + HOLD_ROUNDS + RELEASE_ROUNDS_MIN)
     h.fail("CQ_RECOVERY_ROUNDS of " + std::to_string(rounds) + " leaves fewer than " +
            std::to_string(RELEASE_ROUNDS_MIN) + " rounds after the hold");
 
-  start(h);
-  allow_drops(h);
-  h.pacing.jitter = 0;
-  h.pacing.inside_gap = 0;
-
+  Noise noise = paced_start(h, setup, 0);
   const uint32_t param = h.read(CQ_REG_PARAM);
   const uint64_t pool = (param & CQ_PARAM_POOL_DEPTH_MASK) >> CQ_PARAM_POOL_DEPTH_SHIFT;
   if (pool != POOL_DEPTH)
     h.fail("PARAM gives a pool of " + std::to_string(pool) + " rounds, expected " + std::to_string(POOL_DEPTH));
 
-  uint32_t round = 1;
-  arm_bank(h, class_bank(h, setup), round);
-
-  Noise noise(h.patch, setup.seed + 1000);
-  noise.set_rates(OPERATING_RATE, OPERATING_RATE);
-  noise.set_junk(true);
-  noise.set_distance(setup.distance);
-  h.cuts = default_cuts(h.patch, setup.distance);
-
   // phases by round number
-  const uint32_t hold_first = static_cast<uint32_t>(LEAD_ROUNDS + 1);
-  const uint32_t release_first = static_cast<uint32_t>(LEAD_ROUNDS + HOLD_ROUNDS + 1);
-  const uint32_t quiet_first = static_cast<uint32_t>(rounds - QUIET_ROUNDS + 1);
+  const bool held = hold_rounds > 0;
+  const uint32_t hold_first = LEAD_ROUNDS;
+  const uint32_t release_first = LEAD_ROUNDS + hold_rounds;
+  const uint32_t quiet_first = static_cast<uint32_t>(2 * rounds / 3);
+  const uint64_t quiet_rounds = rounds - quiet_first;
   auto phase = [&](uint32_t number) {
     if (number >= quiet_first) return 3;
     if (number >= release_first) return 2;
@@ -1273,27 +1286,54 @@ void overrun_recovery_d17(Harness& h) {
   uint64_t largest = 0;
   uint64_t end_backlog = 0;
   uint64_t dropped_by_phase[4] = {0, 0, 0, 0};
-  uint64_t short_of_full = 0;
-  uint64_t fewest_ahead = UINT64_MAX;
+  uint64_t drop_runs = 0;
   uint32_t last_hole = 0;
-  std::map<uint32_t, uint64_t> ahead_of;
   h.source.on_last_beat = [&, last_beat = saved.last_beat](const Packet& packet) {
     accepted++;
     last_beat(packet);
   };
+
+  // Pool slots are held only by stored rounds that still owe their records,
+  // so their count bounds the pool from above. The first dropped round of a
+  // run met a full pool and has at least POOL_DEPTH of them ahead. A round
+  // dropped while ingress sheds met fewer than POOL_RESUME free slots, so it
+  // has more than POOL_DEPTH - POOL_RESUME ahead, and the full pool no longer
+  // holds for it. Records leave in round order, so the count is taken when
+  // the record of the dropped round leaves.
+  std::vector<uint32_t> oldest_owing(rounds, 0);
+  std::vector<uint64_t> stored_before(rounds + 1, 0);
+  std::vector<bool> dropped(rounds, false);
+  uint32_t next_record = 0;
+  uint64_t short_of_full = 0;
+  uint64_t short_of_resume = 0;
+  uint64_t fewest_full = UINT64_MAX;
+  uint64_t fewest_shedding = UINT64_MAX;
   h.sink.on_record = [&, forward = saved.record](const SinkRecord& sink_record) {
     retired++;
     const uint32_t number = record_round(sink_record);
-    auto found = ahead_of.find(number);
-    if (record_status(sink_record) & CQ_STATUS_HOLE) {
+    const bool hole = record_status(sink_record) & CQ_STATUS_HOLE;
+    if (hole) {
       dropped_by_phase[phase(number)]++;
       last_hole = std::max(last_hole, number);
-      if (found == ahead_of.end())
-        h.fail("record of dropped round " + std::to_string(number) + " before its first beat");
-      fewest_ahead = std::min(fewest_ahead, found->second);
-      if (found->second < POOL_DEPTH) short_of_full++;
+      if (number > started) h.fail("record of dropped round " + std::to_string(number) + " before its first beat");
     }
-    if (found != ahead_of.end()) ahead_of.erase(found);
+    if (number == next_record && number < rounds) {
+      dropped[number] = hole;
+      stored_before[number + 1] = stored_before[number] + (hole ? 0 : 1);
+      next_record = number + 1;
+      if (hole) {
+        const uint64_t ahead = stored_before[number] - stored_before[oldest_owing[number]];
+        const bool shedding = number > 0 && dropped[number - 1];
+        if (shedding) {
+          fewest_shedding = std::min(fewest_shedding, ahead);
+          if (ahead <= POOL_DEPTH - POOL_RESUME) short_of_resume++;
+        } else {
+          drop_runs++;
+          fewest_full = std::min(fewest_full, ahead);
+          if (ahead < POOL_DEPTH) short_of_full++;
+        }
+      }
+    }
     forward(sink_record);
   };
   h.on_cycle = [&, cycle = saved.cycle] {
@@ -1308,13 +1348,11 @@ void overrun_recovery_d17(Harness& h) {
   };
   StallMeter meter(h, 0.0);
 
-  // A dropped round meets a full pool at its first beat, and every round in
-  // the pool is accepted and still owes its record
   h.on_packet_start = [&](const Packet& packet) {
-    ahead_of[packet.round] = accepted - retired;
+    if (packet.round < rounds) oldest_owing[packet.round] = next_record;
     started = packet.round;
-    if (packet.round == hold_first) meter.set_low_chance(1.0);
-    if (packet.round == release_first) meter.set_low_chance(0.0);
+    if (held && packet.round == hold_first) meter.set_low_chance(1.0);
+    if (held && packet.round == release_first) meter.set_low_chance(0.0);
   };
   auto reach = [&](uint32_t number) {
     h.run_until([&] { return started >= number; }, 400000, "first beat of round " + std::to_string(number));
@@ -1322,16 +1360,16 @@ void overrun_recovery_d17(Harness& h) {
 
   // first beat of round r in cycle begin + 96 * r
   const uint64_t begin = h.cycle();
-  h.set_next_slot(begin + ROUND_CYCLES);
+  h.set_next_slot(begin);
   const auto wall = std::chrono::steady_clock::now();
   uint32_t errors_released = 0;
   uint32_t dropped_released = 0;
   uint32_t errors_cleared = 0;
-  for (uint64_t sent = 1; sent <= rounds; sent++) {
-    h.send_noisy(noise, round++, sent % 1000 == 0 || sent == rounds);
+  for (uint32_t number = 0; number < rounds; number++) {
+    h.send_noisy(noise, number, number + 1 == rounds);
 
     // OVERRUN set by the hold, then cleared
-    if (sent == release_first) {
+    if (held && number == release_first) {
       reach(release_first);
       dropped_released = h.read(CQ_REG_CNT_DROPPED);
       errors_released = h.read(CQ_REG_ERR_STATUS);
@@ -1342,7 +1380,7 @@ void overrun_recovery_d17(Harness& h) {
     }
 
     // cleared again, and it must stay clear
-    if (sent == quiet_first) {
+    if (number == quiet_first) {
       reach(quiet_first);
       if (h.write(CQ_REG_ERR_STATUS, CQ_ERR_OVERRUN)) h.fail("ERR_STATUS write met PSLVERR");
       h.wait(8);
@@ -1352,16 +1390,16 @@ void overrun_recovery_d17(Harness& h) {
     }
 
     keep_fed(h);
-    if (sent % 600 == 0) {
+    if ((number + 1) % 600 == 0) {
       const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall).count();
-      h.note(std::to_string(sent) + " rounds sent, " + std::to_string(meter.holes()) + " dropped, backlog " +
+      h.note(std::to_string(number + 1) + " rounds sent, " + std::to_string(meter.holes()) + " dropped, backlog " +
              std::to_string(accepted - retired) + ", " + format("%.0f s", seconds));
     }
   }
   h.drain(4000000);
 
   const uint32_t cnt_accepted = h.read(CQ_REG_CNT_ACCEPTED);
-  const uint32_t dropped = h.read(CQ_REG_CNT_DROPPED);
+  const uint32_t dropped_count = h.read(CQ_REG_CNT_DROPPED);
   const uint32_t errors = h.read(CQ_REG_ERR_STATUS);
   const uint32_t worst_backlog = h.read(CQ_REG_WORST_BACKLOG);
   const uint64_t lost = cnt_accepted > meter.distinct() ? cnt_accepted - meter.distinct() : 0;
@@ -1372,43 +1410,58 @@ void overrun_recovery_d17(Harness& h) {
   const uint64_t held_drops = dropped_by_phase[1] + dropped_by_phase[2] + dropped_by_phase[3];
 
   std::vector<std::string> faults;
-  if (held_drops == 0 || dropped_released == 0 || !overrun_released)
+  if (held && (held_drops == 0 || dropped_released == 0 || !overrun_released))
     faults.push_back("the hold did not overrun the pool, case not reached");
+  if (!held && meter.holes() != 0)
+    faults.push_back(std::to_string(meter.holes()) + " rounds dropped with TREADY high throughout");
   if (dropped_by_phase[3] != 0)
     faults.push_back(std::to_string(dropped_by_phase[3]) + " rounds dropped in the last " +
-                     std::to_string(QUIET_ROUNDS));
+                     std::to_string(quiet_rounds));
   if (overrun_cleared || overrun_end)
     faults.push_back("OVERRUN set again after its clear at round " + std::to_string(quiet_first));
-  if (end_backlog >= backlog_limit)
+  if (held && end_backlog >= backlog_limit)
     faults.push_back("backlog of " + std::to_string(end_backlog) + " rounds in the last " +
                      std::to_string(window_rounds) + " rounds, limit below " + std::to_string(backlog_limit));
-  if (dropped != meter.holes()) faults.push_back("CNT_DROPPED differs from the records with HOLE");
+  if (dropped_count != meter.holes()) faults.push_back("CNT_DROPPED differs from the records with HOLE");
   if (short_of_full != 0)
-    faults.push_back(std::to_string(short_of_full) + " rounds dropped with fewer than " + std::to_string(POOL_DEPTH) +
-                     " rounds owing records at their first beat");
+    faults.push_back(std::to_string(short_of_full) + " rounds dropped after a stored round with fewer than " +
+                     std::to_string(POOL_DEPTH) + " stored rounds owing records at their first beat");
+  if (short_of_resume != 0)
+    faults.push_back(std::to_string(short_of_resume) + " rounds dropped after a dropped round with at most " +
+                     std::to_string(POOL_DEPTH - POOL_RESUME) + " stored rounds owing records at their first beat");
   if (meter.holes() != 0 && spans == 0) faults.push_back("no stored round after a drop carries SPAN");
-  if (lost + meter.duplicated() + meter.misordered() != 0 || meter.unmatched() != 0)
+  if (lost + meter.duplicated() + meter.misordered() != 0 || meter.unmatched() != 0 || next_record != rounds)
     faults.push_back("records lost, duplicated, misordered or unmatched");
   if (h.scoreboard.compared() != meter.records() || meter.records() != rounds)
     faults.push_back("not every record was compared with the model");
 
+  const auto shown = [](uint64_t value) { return static_cast<unsigned long long>(value == UINT64_MAX ? 0 : value); };
   std::printf("%s: d = %d, w = %d, random spatial and time classes, bank seed %llu\n", setup.name.c_str(),
               setup.distance, setup.window, static_cast<unsigned long long>(setup.seed));
-  std::printf("rounds %llu, TREADY low for rounds %u to %u, records %llu (%llu bit-exact with the model), "
-              "input stall cycles %llu\n",
-              static_cast<unsigned long long>(rounds), hold_first, release_first - 1,
-              static_cast<unsigned long long>(meter.distinct()),
-              static_cast<unsigned long long>(h.scoreboard.compared()),
-              static_cast<unsigned long long>(input_stalls));
-  std::printf("dropped rounds: %llu before the hold, %llu in it, %llu after it, %llu in the last %llu; last dropped "
-              "round %u, fewest rounds owing records at a dropped first beat %llu, records with SPAN %llu\n",
-              static_cast<unsigned long long>(dropped_by_phase[0]),
-              static_cast<unsigned long long>(dropped_by_phase[1]),
-              static_cast<unsigned long long>(dropped_by_phase[2]),
-              static_cast<unsigned long long>(dropped_by_phase[3]), static_cast<unsigned long long>(QUIET_ROUNDS),
-              last_hole,
-              static_cast<unsigned long long>(fewest_ahead == UINT64_MAX ? 0 : fewest_ahead),
+  if (held)
+    std::printf("rounds 0 to %llu, TREADY low for rounds %u to %u, records %llu (%llu bit-exact with the model), "
+                "input stall cycles %llu\n",
+                static_cast<unsigned long long>(rounds - 1), hold_first, release_first - 1,
+                static_cast<unsigned long long>(meter.distinct()),
+                static_cast<unsigned long long>(h.scoreboard.compared()),
+                static_cast<unsigned long long>(input_stalls));
+  else
+    std::printf("rounds 0 to %llu, TREADY high throughout, records %llu (%llu bit-exact with the model), "
+                "input stall cycles %llu\n",
+                static_cast<unsigned long long>(rounds - 1), static_cast<unsigned long long>(meter.distinct()),
+                static_cast<unsigned long long>(h.scoreboard.compared()),
+                static_cast<unsigned long long>(input_stalls));
+  std::printf("dropped rounds: %llu before the hold, %llu in it, %llu after it, %llu in the last %llu from round "
+              "%u; %llu runs, last dropped round %u, records with SPAN %llu\n",
+              static_cast<unsigned long long>(dropped_by_phase[0]), static_cast<unsigned long long>(dropped_by_phase[1]),
+              static_cast<unsigned long long>(dropped_by_phase[2] + dropped_by_phase[3]),
+              static_cast<unsigned long long>(dropped_by_phase[3]), static_cast<unsigned long long>(quiet_rounds),
+              quiet_first, static_cast<unsigned long long>(drop_runs), last_hole,
               static_cast<unsigned long long>(spans));
+  std::printf("fewest stored rounds owing records at a dropped first beat: %llu after a stored round (at least %llu), "
+              "%llu after a dropped round (more than %llu)\n",
+              shown(fewest_full), static_cast<unsigned long long>(POOL_DEPTH), shown(fewest_shedding),
+              static_cast<unsigned long long>(POOL_DEPTH - POOL_RESUME));
   std::printf("OVERRUN: %d when TREADY rose, %d after the clear at round %u, %d at the end\n", overrun_released ? 1 : 0,
               overrun_cleared ? 1 : 0, quiet_first, overrun_end ? 1 : 0);
   std::printf("backlog: largest %llu rounds, %llu in the last %llu rounds, WORST_BACKLOG %u\n",
@@ -1417,24 +1470,27 @@ void overrun_recovery_d17(Harness& h) {
   std::printf("stall with the hold cycles left out, not judged: %llu of %llu records over the bound, worst %s\n",
               static_cast<unsigned long long>(meter.over()), static_cast<unsigned long long>(meter.checked()),
               meter.worst().c_str());
-  figure("dropped rounds in the last " + std::to_string(QUIET_ROUNDS), std::to_string(dropped_by_phase[3]), "0",
+  if (!held)
+    figure("dropped rounds", std::to_string(meter.holes()) + " of " + std::to_string(rounds), "0", meter.holes() == 0);
+  figure("dropped rounds in the last " + std::to_string(quiet_rounds), std::to_string(dropped_by_phase[3]), "0",
          dropped_by_phase[3] == 0);
-  figure("backlog in the last " + std::to_string(window_rounds) + " rounds", std::to_string(end_backlog) + " rounds",
-         "below " + std::to_string(backlog_limit), end_backlog < backlog_limit);
+  if (held)
+    figure("backlog in the last " + std::to_string(window_rounds) + " rounds", std::to_string(end_backlog) + " rounds",
+           "below " + std::to_string(backlog_limit), end_backlog < backlog_limit);
 
   const bool passed = faults.empty();
-  std::printf("recovery result: run=%s d=%d w=%d rounds=%llu records=%llu exact=%llu dropped=%llu lead=%llu "
-              "hold=%llu after=%llu quiet=%llu quiet_from=%u last_drop=%u fewest_ahead=%llu span=%llu "
-              "overrun_released=%d overrun_cleared=%d overrun_end=%d backlog=%llu end_backlog=%llu limit=%llu "
-              "worst_backlog=%u over=%llu checked=%llu input_stalls=%llu pass=%d\n",
-              setup.name.c_str(), setup.distance, setup.window, static_cast<unsigned long long>(rounds),
-              static_cast<unsigned long long>(meter.distinct()),
+  std::printf("recovery result: run=%s seed=%llu d=%d w=%d rounds=%llu records=%llu exact=%llu dropped=%llu "
+              "lead=%llu hold=%llu after=%llu quiet=%llu quiet_from=%u last_drop=%u runs=%llu fewest_full=%llu "
+              "fewest_shedding=%llu span=%llu overrun_released=%d overrun_cleared=%d overrun_end=%d backlog=%llu "
+              "end_backlog=%llu limit=%llu worst_backlog=%u over=%llu checked=%llu input_stalls=%llu pass=%d\n",
+              setup.name.c_str(), static_cast<unsigned long long>(setup.seed), setup.distance, setup.window,
+              static_cast<unsigned long long>(rounds), static_cast<unsigned long long>(meter.distinct()),
               static_cast<unsigned long long>(h.scoreboard.compared()),
               static_cast<unsigned long long>(meter.holes()), static_cast<unsigned long long>(dropped_by_phase[0]),
               static_cast<unsigned long long>(dropped_by_phase[1]),
               static_cast<unsigned long long>(dropped_by_phase[2]),
               static_cast<unsigned long long>(dropped_by_phase[3]), quiet_first, last_hole,
-              static_cast<unsigned long long>(fewest_ahead == UINT64_MAX ? 0 : fewest_ahead),
+              static_cast<unsigned long long>(drop_runs), shown(fewest_full), shown(fewest_shedding),
               static_cast<unsigned long long>(spans), overrun_released ? 1 : 0, overrun_cleared ? 1 : 0,
               overrun_end ? 1 : 0, static_cast<unsigned long long>(largest),
               static_cast<unsigned long long>(end_backlog), static_cast<unsigned long long>(backlog_limit),
@@ -1450,7 +1506,16 @@ void overrun_recovery_d17(Harness& h) {
   }
 }
 
+void overrun_recovery_d17(Harness& h) { recovery_run(h, "overrun_recovery_d17", HOLD_ROUNDS); }
+void recovery_steady_d17(Harness& h) { recovery_run(h, "recovery_steady_d17", 0); }
+
 }  // namespace
+
+// Reduced build at d = w = 5, four banks. Bank 0 is also a test of the
+// regression.
+void sustain_classes_d5(Harness& h) {
+  sustain_run(h, sustain_setup(h, "sustain_classes_d5", 5, true, SUSTAIN_D5_SEED, 4, "CQ_SUSTAIN_D5_ROUNDS", 1000));
+}
 
 const std::vector<TestCase>& measurement_list() {
   static const std::vector<TestCase> runs = {
@@ -1471,6 +1536,7 @@ const std::vector<TestCase>& measurement_list() {
       {"sustain_long_d17",         17, 214, 4000000000ULL, sustain_long_d17},
       {"sustain_long_spatial_d15", 17, 215, 4000000000ULL, sustain_long_spatial_d15},
       {"overrun_recovery_d17",     17, 216, 4000000000ULL, overrun_recovery_d17},
+      {"recovery_steady_d17",      17, 217, 4000000000ULL, recovery_steady_d17},
   };
   return runs;
 }

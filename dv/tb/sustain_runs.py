@@ -12,18 +12,23 @@ import sys
 import time
 
 
-def parse_run(text):
-    name, _, args = text.partition(":")
+# A run is test:plusarg=value,... and runs on the binary of --binary, or on
+# that of another build when written build/test:...
+def parse_run(text, builds):
+    build, _, rest = text.rpartition("/")
+    if build and build not in builds:
+        raise SystemExit(f"run {text}: no --build {build}=PATH given")
+    name, _, args = rest.partition(":")
     plusargs = [f"+{item}" for item in args.split(",") if item]
     label = name + "".join("_" + item.replace("=", "").replace("distance", "d") for item in args.split(",") if item)
-    return name, plusargs, label
+    return builds[build], name, plusargs, label
 
 
 RESULT_PREFIXES = ("sustain result: ", "recovery result: ")
 
 
-def run_one(binary, flags, logs, run):
-    name, plusargs, label = run
+def run_one(flags, logs, run):
+    binary, name, plusargs, label = run
     log = os.path.join(logs, label + ".log")
     start = time.monotonic()
     with open(log, "w") as output:
@@ -76,21 +81,25 @@ def top_table(outcomes):
 
 
 def recovery_table(outcomes):
-    header = ("run", "rounds", "exact", "dropped", "before/in/after hold", "at the end", "last dropped",
-              "OVERRUN rise/clear/end", "end backlog/limit", "largest backlog", "WORST_BACKLOG", "result")
+    header = ("run", "seed", "rounds", "exact", "dropped", "before/in/after hold", "at the end", "runs",
+              "last dropped", "fewest ahead full/shedding", "OVERRUN rise/clear/end", "end backlog/limit",
+              "largest backlog", "WORST_BACKLOG", "result")
     rows = [header]
     for label, status, result, line, log, seconds in outcomes:
         if result is None:
-            rows.append((label,) + ("-",) * 10 + ("FAIL (no result line, log " + log + ")",))
+            rows.append((label,) + ("-",) * 13 + ("FAIL (no result line, log " + log + ")",))
             continue
         rows.append((
             label,
+            result["seed"],
             result["rounds"],
             f"{result['exact']} of {result['records']}",
             result["dropped"],
             f"{result['lead']}/{result['hold']}/{result['after']}",
             f"{result['quiet']} from round {result['quiet_from']}",
+            result["runs"],
             result["last_drop"],
+            f"{result['fewest_full']}/{result['fewest_shedding']}",
             f"{result['overrun_released']}/{result['overrun_cleared']}/{result['overrun_end']}",
             f"{result['end_backlog']}/{result['limit']}",
             result["backlog"],
@@ -139,6 +148,7 @@ def print_rows(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True)
+    parser.add_argument("--build", action="append", default=[], help="name=binary for runs written name/test")
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--flags", default="")
@@ -147,18 +157,22 @@ def main():
     options = parser.parse_args()
 
     os.makedirs(options.logs, exist_ok=True)
-    runs = [parse_run(text) for text in options.runs]
+    builds = {"": options.binary}
+    for item in options.build:
+        name, _, path = item.partition("=")
+        builds[name] = path
+    runs = [parse_run(text, builds) for text in options.runs]
     flags = options.flags.split()
     print(f"{len(runs)} runs, {options.jobs} side by side, logs in {options.logs}", flush=True)
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, options.binary, flags, options.logs, run) for run in runs]
+        futures = [pool.submit(run_one, flags, options.logs, run) for run in runs]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             print(f"{outcome[0]}: {outcome[3] or 'FAIL (no result line)'}", flush=True)
             outcomes.append(outcome)
-    order = {run[2]: index for index, run in enumerate(runs)}
+    order = {run[3]: index for index, run in enumerate(runs)}
     outcomes.sort(key=lambda outcome: order[outcome[0]])
 
     print()

@@ -3080,6 +3080,7 @@ const std::vector<TestCase>& test_list() {
       {"window_release_offset_d5", 5,  144, 600000,  window_release_offset_d5},
       {"window_reset_lead_two_d5", 5,  145, 800000,  window_reset_lead_two_d5},
       {"window_lead_two_epochs_d5", 5, 146, 300000,  window_lead_two_epochs_d5},
+      {"sustain_classes_d5",       5,  147, 20000000, sustain_classes_d5},
   };
 #ifdef TB_MEASURE
   static const std::vector<TestCase> with_measurements = [] {
