@@ -1274,7 +1274,7 @@ d = w = 5 with random spatial and time classes (seeds 5403 to 5406), 1,000
 rounds each (``CQ_SUSTAIN_D5_ROUNDS``), set up and judged in the same way.
 Bank 0 came from a search over seeds for a bank that exceeds the stall
 bound at d = 5, and the next three seeds were kept beside it. The four take
-about 35 s on one core, so bank 0 also runs in the regression. The target
+under 45 s in all on one core, so bank 0 also runs in the regression. The target
 also runs ``overrun_recovery_d17`` and ``recovery_steady_d17``. The runs
 share ``SUSTAIN_LONG_JOBS`` slots, four by default, and the target prints a
 table for the sustained runs and one for the recovery runs, with the wall
