@@ -1039,3 +1039,72 @@ are listed below.
      - remark
      - None needed.
      - ``window_lead_two_epochs_d5``
+
+12 Pool Shedding
+----------------
+
+The rule that a persistent overrun drops one run of rounds until half of
+the event pool is free was reviewed against the specification and the
+architecture before any RTL was written. The reviewer found records, epochs,
+the late check, bank locks, the reference, the transition and span flags,
+the descriptor queue and reset in mid-run sound, and showed that a shed run
+always ends, because at least 33 stored rounds lie ahead of it. The findings
+are listed below.
+
+.. list-table:: Findings on pool shedding
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 93
+     - A final-readout round that arrives while the pool sheds is dropped
+       although the pool has room, so the shot closes without its
+       data-qubit readout.
+     - major
+     - A final-readout round is dropped only when the pool is full.
+     - ``drop_when_decided`` and ``drop_only_when_decided`` of
+       ``cq_ingress_check``. No test brings a final-readout round into a
+       shed run
+   * - 94
+     - Shedding after every overrun turns a one-round overrun into a hole
+       of 18 to 35 rounds, whose next stored round holds every data error
+       of the hole.
+     - major
+     - Only a drop that follows the previous drop by fewer than
+       ``POOL_DEPTH`` stored rounds sets the shed state, so a single
+       overrun drops as before. The logical failure rate with overruns is
+       not measured (known issue 2).
+     - ``shed_set`` of ``cq_ingress_check``, ``overrun_recovery_d17``
+   * - 95
+     - When the shed state changes was not stated. A discarded packet
+       whose first beat was decided as dropped would set it.
+     - minor
+     - Only an accepted round changes the shed state and the count of
+       stored rounds.
+     - ``shed_held`` of ``cq_ingress_check``
+   * - 96
+     - The proposed assertion checked one direction only, so a copy that
+       never sets the shed state would pass it.
+     - minor
+     - The drop decision is asserted in both directions, and the shed
+       state and count after every acceptance.
+     - ``drop_when_decided``, ``drop_only_when_decided``, ``shed_set``,
+       ``shed_clear``, ``shed_count_update``, ``cover_pool_shed``
+   * - 97
+     - The OVERRUN definition and the opening rule of interface section 4.3
+       were left as before, and ``POOL_RESUME`` was missing from the
+       register header.
+     - minor
+     - Interface sections 4.3 and 8 and ``cq_regs.h`` updated.
+     - none, text
+   * - 98
+     - At 1,614 cycles a window against 1,632 cycles of arrivals the backlog
+       drains, but only by about 0.19 rounds a window.
+     - remark
+     - The proposal's reason was restated. Without shedding the drops did
+       not end within 10,000 rounds.
+     - ``overrun_recovery_d17``
