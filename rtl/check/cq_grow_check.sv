@@ -21,17 +21,17 @@ module cq_grow_check
     input logic       done,
 
     // root table ports
-    input logic                             decode_start,
-    input logic                             init_done,
-    input logic                             start_ready,
-    input logic       [GROW_LANES-1:0]      lane_valid,
-    input logic       [GROW_LANES-1:0]      lane_ready,
-    input cq_uf_req_t [GROW_LANES-1:0]      lane_req,
-    input logic       [GROW_LANES-1:0]      rsp_valid,
-    input logic       [GROW_LANES-1:0][2:0] active_delta,
-    input logic       [GROW_LANES-1:0]      request_pop_valid,
-    input logic       [GROW_LANES-1:0][3:0] request_count,
-    input logic       [GROW_LANES-1:0][3:0] finds_in_flight,
+    input logic                                                  decode_start,
+    input logic                                                  init_done,
+    input logic                                                  start_ready,
+    input logic       [GROW_LANES-1:0]                           lane_valid,
+    input logic       [GROW_LANES-1:0]                           lane_ready,
+    input cq_uf_req_t [GROW_LANES-1:0]                           lane_req,
+    input logic       [GROW_LANES-1:0]                           rsp_valid,
+    input logic       [GROW_LANES-1:0][                     2:0] active_delta,
+    input logic       [GROW_LANES-1:0]                           request_pop_valid,
+    input logic       [GROW_LANES-1:0][GROW_REQUEST_COUNT_W-1:0] request_count,
+    input logic       [GROW_LANES-1:0][   GROW_RING_COUNT_W-1:0] finds_in_flight,
 
     // support table lookups
     input logic                               lookup_valid,
@@ -78,34 +78,34 @@ module cq_grow_check
     input logic      [GROW_LANES-1:0]               event_push_lanes,
 
     // queues
-    input logic [           GROW_LANES-1:0]      boundary_push_valid,
-    input logic                                  boundary_push_ready,
-    input logic [           GROW_LANES-1:0]      boundary_pop_valid,
-    input logic [           GROW_LANES-1:0]      boundary_pop_ready,
-    input logic [ $clog2(VERTEX_MAX+1)-1:0]      boundary_count,
-    input logic [           GROW_LANES-1:0]      boundary_buffer_push,
-    input logic [           GROW_LANES-1:0]      boundary_buffer_ready,
-    input logic                                  event_push_valid,
-    input logic                                  event_push_ready,
-    input logic [           GROW_LANES-1:0]      event_pop_valid,
-    input logic [           GROW_LANES-1:0]      event_pop_ready,
-    input logic [           GROW_LANES-1:0]      event_buffer_push,
-    input logic [           GROW_LANES-1:0]      event_buffer_ready,
-    input logic [$clog2(EVENT_DEPTH+1)-1:0]      event_count,
-    input logic                                  overflow,
-    input logic [           GROW_LANES-1:0]      vertex_item_valid,
-    input logic [           GROW_LANES-1:0]      vertex_item_ready,
-    input logic [           GROW_LANES-1:0]      join_item_valid,
-    input logic [           GROW_LANES-1:0]      join_item_ready,
-    input logic                                  vertex_group_valid,
-    input logic                                  vertex_group_ready,
-    input logic                                  join_group_valid,
-    input logic                                  join_group_ready,
-    input logic [           GROW_LANES-1:0]      pend_push_valid,
-    input logic [           GROW_LANES-1:0]      pend_push_ready,
-    input logic [           GROW_LANES-1:0]      pend_pop_ready,
-    input logic [           GROW_LANES-1:0]      pend_pop_valid,
-    input logic [           GROW_LANES-1:0][3:0] ring_count,
+    input logic [           GROW_LANES-1:0]                        boundary_push_valid,
+    input logic                                                    boundary_push_ready,
+    input logic [           GROW_LANES-1:0]                        boundary_pop_valid,
+    input logic [           GROW_LANES-1:0]                        boundary_pop_ready,
+    input logic [ $clog2(VERTEX_MAX+1)-1:0]                        boundary_count,
+    input logic [           GROW_LANES-1:0]                        boundary_buffer_push,
+    input logic [           GROW_LANES-1:0]                        boundary_buffer_ready,
+    input logic                                                    event_push_valid,
+    input logic                                                    event_push_ready,
+    input logic [           GROW_LANES-1:0]                        event_pop_valid,
+    input logic [           GROW_LANES-1:0]                        event_pop_ready,
+    input logic [           GROW_LANES-1:0]                        event_buffer_push,
+    input logic [           GROW_LANES-1:0]                        event_buffer_ready,
+    input logic [$clog2(EVENT_DEPTH+1)-1:0]                        event_count,
+    input logic                                                    overflow,
+    input logic [           GROW_LANES-1:0]                        vertex_item_valid,
+    input logic [           GROW_LANES-1:0]                        vertex_item_ready,
+    input logic [           GROW_LANES-1:0]                        join_item_valid,
+    input logic [           GROW_LANES-1:0]                        join_item_ready,
+    input logic                                                    vertex_group_valid,
+    input logic                                                    vertex_group_ready,
+    input logic                                                    join_group_valid,
+    input logic                                                    join_group_ready,
+    input logic [           GROW_LANES-1:0]                        pend_push_valid,
+    input logic [           GROW_LANES-1:0]                        pend_push_ready,
+    input logic [           GROW_LANES-1:0]                        pend_pop_ready,
+    input logic [           GROW_LANES-1:0]                        pend_pop_valid,
+    input logic [           GROW_LANES-1:0][GROW_RING_COUNT_W-1:0] ring_count,
 
     // growth state
     input logic [$clog2(VERTEX_MAX+1)-1:0] active_count,
@@ -138,7 +138,6 @@ module cq_grow_check
   localparam logic [3:0] StateFence = 4'd6;
   localparam logic [3:0] StateScan = 4'd7;
   localparam logic [3:0] StateReady = 4'd9;
-  localparam int RingDepth = 8;
   localparam int SupportLatency = 4;
   localparam int StallLimit = 512;
 
@@ -288,9 +287,10 @@ module cq_grow_check
     assert property (pend_pop_ready[lane] |-> pend_pop_valid[lane])
     else $error("lane %0d graph response FIFO underflow", lane);
 
-    ring_in_range :
-    assert property (int'(ring_count[lane]) <= RingDepth)
-    else $error("lane %0d vertex ring overflow", lane);
+    // Every find holds a ring slot for its answer
+    ring_credit_kept :
+    assert property (int'(ring_count[lane]) + int'(finds_in_flight[lane]) <= GROW_RING_DEPTH)
+    else $error("lane %0d vertex ring and finds above the ring depth", lane);
 
     vertex_result_room :
     assert property (vertex_item_valid[lane] |-> vertex_item_ready[lane])

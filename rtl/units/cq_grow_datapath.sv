@@ -86,7 +86,7 @@ module cq_grow_datapath
   // Local types and sizes
   // ===========================================================================
 
-  localparam int CollectDepth = 8;
+  localparam int CollectDepth = GROW_COLLECT_DEPTH;
 
   typedef logic [TALLY_W-1:0] tally_t;
   typedef logic [VERTEX_COUNT_W-1:0] vertex_count_t;

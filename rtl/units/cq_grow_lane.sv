@@ -83,13 +83,13 @@ module cq_grow_lane
   // Local types and sizes
   // ===========================================================================
 
-  localparam int RingDepth = 8;
+  localparam int RingDepth = GROW_RING_DEPTH;
   localparam int RingIndexWidth = $clog2(RingDepth);
-  localparam int RingCountWidth = $clog2(RingDepth + 1);
+  localparam int RingCountWidth = GROW_RING_COUNT_W;
   localparam int PendDepth = 4;
   localparam int PendCountWidth = $clog2(PendDepth + 1);
-  localparam int RequestDepth = 8;
-  localparam int RequestCountWidth = $clog2(RequestDepth + 1);
+  localparam int RequestDepth = GROW_REQUEST_DEPTH;
+  localparam int RequestCountWidth = GROW_REQUEST_COUNT_W;
 
   typedef logic [RingIndexWidth-1:0] ring_index_t;
   typedef logic [RingCountWidth-1:0] ring_count_t;

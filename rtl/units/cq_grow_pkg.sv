@@ -21,6 +21,17 @@ package cq_grow_pkg;
   typedef logic [SUPPORT_WORD_W-1:0] cq_support_word_t;
 
   // ---------------------------------------------------------------------------
+  // Lane and collector depths
+  // ---------------------------------------------------------------------------
+  // The 32 entries of the full-size root table take eight requests per lane
+  localparam int GROW_RING_DEPTH = 16;
+  localparam int GROW_REQUEST_DEPTH = 8;
+  localparam int GROW_COLLECT_DEPTH = 16;
+  localparam int GROW_RING_COUNT_W = $clog2(GROW_RING_DEPTH + 1);
+  localparam int GROW_REQUEST_COUNT_W = $clog2(GROW_REQUEST_DEPTH + 1);
+  localparam int GROW_COLLECT_COUNT_W = $clog2(GROW_COLLECT_DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
   // Vertices with their root hint
   // ---------------------------------------------------------------------------
   typedef struct packed {
