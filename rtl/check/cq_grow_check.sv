@@ -78,34 +78,37 @@ module cq_grow_check
     input logic      [GROW_LANES-1:0]               event_push_lanes,
 
     // queues
-    input logic [           GROW_LANES-1:0]                        boundary_push_valid,
-    input logic                                                    boundary_push_ready,
-    input logic [           GROW_LANES-1:0]                        boundary_pop_valid,
-    input logic [           GROW_LANES-1:0]                        boundary_pop_ready,
-    input logic [ $clog2(VERTEX_MAX+1)-1:0]                        boundary_count,
-    input logic [           GROW_LANES-1:0]                        boundary_buffer_push,
-    input logic [           GROW_LANES-1:0]                        boundary_buffer_ready,
-    input logic                                                    event_push_valid,
-    input logic                                                    event_push_ready,
-    input logic [           GROW_LANES-1:0]                        event_pop_valid,
-    input logic [           GROW_LANES-1:0]                        event_pop_ready,
-    input logic [           GROW_LANES-1:0]                        event_buffer_push,
-    input logic [           GROW_LANES-1:0]                        event_buffer_ready,
-    input logic [$clog2(EVENT_DEPTH+1)-1:0]                        event_count,
-    input logic                                                    overflow,
-    input logic [           GROW_LANES-1:0]                        vertex_item_valid,
-    input logic [           GROW_LANES-1:0]                        vertex_item_ready,
-    input logic [           GROW_LANES-1:0]                        join_item_valid,
-    input logic [           GROW_LANES-1:0]                        join_item_ready,
-    input logic                                                    vertex_group_valid,
-    input logic                                                    vertex_group_ready,
-    input logic                                                    join_group_valid,
-    input logic                                                    join_group_ready,
-    input logic [           GROW_LANES-1:0]                        pend_push_valid,
-    input logic [           GROW_LANES-1:0]                        pend_push_ready,
-    input logic [           GROW_LANES-1:0]                        pend_pop_ready,
-    input logic [           GROW_LANES-1:0]                        pend_pop_valid,
-    input logic [           GROW_LANES-1:0][GROW_RING_COUNT_W-1:0] ring_count,
+    input logic [           GROW_LANES-1:0]                           boundary_push_valid,
+    input logic                                                       boundary_push_ready,
+    input logic [           GROW_LANES-1:0]                           boundary_pop_valid,
+    input logic [           GROW_LANES-1:0]                           boundary_pop_ready,
+    input logic [ $clog2(VERTEX_MAX+1)-1:0]                           boundary_count,
+    input logic [           GROW_LANES-1:0]                           boundary_buffer_push,
+    input logic [           GROW_LANES-1:0]                           boundary_buffer_ready,
+    input logic                                                       event_push_valid,
+    input logic                                                       event_push_ready,
+    input logic [           GROW_LANES-1:0]                           event_pop_valid,
+    input logic [           GROW_LANES-1:0]                           event_pop_ready,
+    input logic [           GROW_LANES-1:0]                           event_buffer_push,
+    input logic [           GROW_LANES-1:0]                           event_buffer_ready,
+    input logic [$clog2(EVENT_DEPTH+1)-1:0]                           event_count,
+    input logic                                                       overflow,
+    input logic [           GROW_LANES-1:0]                           vertex_item_valid,
+    input logic [           GROW_LANES-1:0]                           vertex_item_ready,
+    input logic [           GROW_LANES-1:0]                           join_item_valid,
+    input logic [           GROW_LANES-1:0]                           join_item_ready,
+    input logic                                                       vertex_group_valid,
+    input logic                                                       vertex_group_ready,
+    input logic                                                       join_group_valid,
+    input logic                                                       join_group_ready,
+    input logic [           GROW_LANES-1:0]                           pend_push_valid,
+    input logic [           GROW_LANES-1:0]                           pend_push_ready,
+    input logic [           GROW_LANES-1:0]                           pend_pop_ready,
+    input logic [           GROW_LANES-1:0]                           pend_pop_valid,
+    input logic [           GROW_LANES-1:0][   GROW_RING_COUNT_W-1:0] ring_count,
+    input logic [           GROW_LANES-1:0][GROW_COLLECT_COUNT_W-1:0] vertex_outstanding,
+    input logic [           GROW_LANES-1:0][GROW_COLLECT_COUNT_W-1:0] join_outstanding,
+    input logic [           GROW_LANES-1:0]                           load_round_lanes,
 
     // growth state
     input logic [$clog2(VERTEX_MAX+1)-1:0] active_count,
@@ -291,6 +294,20 @@ module cq_grow_check
     ring_credit_kept :
     assert property (int'(ring_count[lane]) + int'(finds_in_flight[lane]) <= GROW_RING_DEPTH)
     else $error("lane %0d vertex ring and finds above the ring depth", lane);
+
+    // A vertex in the ring or out as a find belongs to a vertex collector
+    // group, or to the load round that is still open. The flush clears the
+    // collector ahead of the finds it drops.
+    ring_within_collector :
+    assert property (!flushing |-> int'(ring_count[lane]) + int'(finds_in_flight[lane])
+        <= int'(vertex_outstanding[lane]) + int'(load_round_lanes[lane]))
+    else $error("lane %0d holds more vertices than its vertex collector credit", lane);
+
+    vertex_credit_full :
+    cover property (int'(vertex_outstanding[lane]) == GROW_COLLECT_DEPTH);
+
+    join_credit_full :
+    cover property (int'(join_outstanding[lane]) == GROW_COLLECT_DEPTH);
 
     vertex_result_room :
     assert property (vertex_item_valid[lane] |-> vertex_item_ready[lane])
@@ -1091,6 +1108,9 @@ bind cq_grow cq_grow_check #(
       u_datapath.g_lane[1].u_lane.ring_count,
       u_datapath.g_lane[0].u_lane.ring_count
     }),
+    .vertex_outstanding(u_datapath.u_vertex_collect.outstanding),
+    .join_outstanding(u_datapath.u_join_collect.outstanding),
+    .load_round_lanes(u_datapath.load_lanes_q),
     .active_count(active_count),
     .step(step),
     .pass(pass),
