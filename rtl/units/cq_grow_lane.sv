@@ -442,11 +442,14 @@ module cq_grow_lane
   assign token_keep   = !head_active;
   assign token_vertex = ring_vertex[ring_head];
 
+  // The pend FIFO head of an inactive vertex belongs to a later vertex, or
+  // is a stale word that a graph response can overwrite while the token is
+  // held. The edge fields stay zero instead, so a held token never changes.
   always_comb begin
     token_edge  = '0;
     token_index = EDGE_NW;
     for (int index = 0; index < LOCAL_EDGES; index++) begin
-      if (pick[index]) begin
+      if (head_active && pick[index]) begin
         token_edge  = pend_pop_data[index];
         token_index = cq_local_edge_e'(index);
       end
