@@ -1078,14 +1078,51 @@ of the pass tag.
 
 ``cq_grow`` runs ``GROW_LANES`` (4) lanes. Each lane has its own root table
 port and graph query port and sends at most one edge token per cycle to the
-support table. Each lane holds at most eight root table requests, so growth
-never has more than 32 requests in the table. The boundary FIFO hands out
-up to four vertices per cycle. Every popped group is sorted, so lane 0
-takes the lowest address, and a group is handed over only when every lane
-it needs can take its vertex. The defect load deals defects to the lanes
-in turn, and a defect waits while the ring of its lane is full. The
-defects of one round of the lanes form one collector group, closed at
-lane 3 or in the first cycle without a defect.
+support table. The boundary FIFO hands out up to four vertices per cycle.
+Every popped group is sorted, so lane 0 takes the lowest address, and a
+group is handed over only when every lane it needs can take its vertex.
+
+The buffers of a lane and of the two collectors are listed below with the
+credit that keeps each of them from overflowing. The depths are set in
+``cq_grow_pkg``.
+
+.. list-table:: Lane and collector buffers
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Buffer
+     - Depth
+     - Room reserved by
+   * - vertex ring (``GROW_RING_DEPTH``)
+     - 16
+     - A pop or a defect needs the ring count plus the finds in flight to be
+       below 16, so every find answer has a slot. A scan pop needs a ring
+       count below 16, and no find is out during the scan.
+   * - request FIFO (``GROW_REQUEST_DEPTH``)
+     - 8
+     - Its own room, at a defect, a pop or a link. Growth therefore never has
+       more than 32 requests in the root table.
+   * - graph response FIFO
+     - 4
+     - A query needs the queries in flight plus the entries to be below 4.
+   * - collector group FIFO (``GROW_COLLECT_DEPTH``)
+     - 16
+     - Room for one more group, at every hand-over
+   * - collector result FIFO, one per lane (``GROW_COLLECT_DEPTH``)
+     - 16
+     - Fewer than 16 groups that name the lane and have not left, at every
+       hand-over that names it
+
+The defect load deals defects to the lanes in turn. A lane takes a defect
+when its request register is free or empties in that cycle, its request
+FIFO has room, its ring credit allows one more vertex, and the vertex
+collector has room for a group and credit in that lane. The defect then
+enters the ring and the request register in the same cycle. The defects of
+one round of the lanes form one collector group, closed at lane 3 or in the
+first cycle without a defect. The room of a round is checked at each of its
+defects and the group is pushed at the close. No other group can take that
+room in between, because only one round is open, no group is dispatched
+during the load and the first fence needs the rings empty.
 
 Fusion events leave the fusion store while the pass that made them still
 runs, in store order and up to four per cycle. In pass 1 a union may not
@@ -1094,22 +1131,43 @@ an event leaves only once both ends of its edge (the vertex alone for a
 boundary event) are below the release floor. The floor is the lowest
 address that may still be loaded: the lowest defect held in a lane request
 register, else the last defect loaded plus one, and no bound once the load
-has ended. It is registered, which is safe because it only rises within a
-decode. The checker asserts ``link_after_its_defects``. An event group that
-finds the store and the linking buffer empty goes straight to the linking
-buffer, under the same floor. A lane serves a link before a popped vertex,
-because a held link lets the store fill while a held vertex only delays a
-find that the lane ring covers. The union and boundary requests of a step therefore commit in store
-order. The fusion store takes the events of one cycle together, in lane
-order, or drops them together and flags the pass for the recovery scan.
+has ended. A defect that has not been accepted is either still on the
+defect stream, above the last defect loaded, or in its request register,
+because it enters the ring only together with its request. The floor
+therefore holds for a ring of any depth. It is registered, which is safe
+because it only rises within a decode. The checker asserts
+``link_after_its_defects``. An event group that finds the store and the
+linking buffer empty goes straight to the linking buffer, under the same
+floor. A lane serves a link before a popped vertex, because a held link
+lets the store fill while a held vertex only delays a find that the lane
+ring covers. The union and boundary requests of a step therefore commit in
+store order. The fusion store takes the events of one cycle together, in
+lane order, or drops them together and flags the pass for the recovery
+scan.
 
 Collectors put the survivors of each group and the joined members of each
 event group back into that order before they re-enter the boundary FIFO. A
 collector pairs each group with the next result of every lane the group
 names, so a group is handed over only while its collector has room for one
 more group as well as credit in each of its lanes. Groups of one lane each
-could otherwise fill the group FIFO of eight while every lane still has
-credit.
+could otherwise fill the group FIFO of 16 while every lane still has
+credit. Every group that names a lane and has not left is in the group
+FIFO, so while both FIFOs have the same depth the room of the group FIFO
+alone keeps the result FIFOs from overflowing. Every vertex in a ring or out as a find belongs to a group of the
+vertex collector that has not left, or to the open load round. With a ring
+as deep as the collector, the collector credit is the one that binds, and
+the ring credit guards a ring that is shallower. The checker asserts
+``ring_credit_kept`` and ``ring_within_collector`` (outside the flush,
+which clears the collector before the finds it drops have answered).
+
+No wait among these buffers is circular. A collector head waits only for
+the oldest result of each lane it names, and every result has a reserved
+slot. A collector sends its head on with room in the boundary FIFO, which
+holds every vertex at most once, and survivors also wait for the end of
+the step tail. The tail needs the link responses and the join collector,
+which held survivors do not block. Links go to the lanes ahead of popped
+vertices, and finds answer into reserved ring slots and so free their
+request FIFO entries while tokens are held.
 
 6.4 Growth fence
 ~~~~~~~~~~~~~~~~
