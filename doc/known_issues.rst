@@ -314,19 +314,21 @@ last at round 9,992, OVERRUN is set again after its clear, and the backlog
 in the last 34 rounds reaches 278 rounds against the limit of 68, so the
 run fails. Its records are bit-exact.
 
-The engine, not the window queue, sets these figures. Copies of the
-growth unit with deeper lane buffers were measured with the random-class
-run of ``make profile`` (500 windows, every decode equal to the model).
-Result collectors and group FIFOs of 16 instead of 8 and lane rings of 16
-cut the mean decode from 1,402.9 to 1,264.2 cycles and the longest from
-3,190 to 2,691, for about 11,000 more cells per graph. With request
-buffers of 16 as well, the mean is 1,241.1, and with every depth 32 it is
-1,227.3. Past that the edge-token stream of one token per lane and cycle
-and the root table commits at the fence bound a pass. The deeper lanes
-were reviewed and not built. Before they are, the release floor must cover
-a defect that waits in its lane ring without request credit, the depth
-rules of a group FIFO apart from its collector must be given, and the
-checks of ``cq_grow`` must be run at those depths.
+The engine, not the window queue, sets these figures. The growth lanes now
+have vertex rings and result collectors of 16 entries (architecture
+section 6.3). The figures above were taken with eight, and the sustained
+runs have not been repeated. In the random-class run of ``make profile``
+(500 windows, every decode equal to the model) the mean decode fell from
+1,402.9 to 1,264.2 cycles, the 99.9th percentile from 3,190 to 2,691 and
+the mean growth from 1,018.7 to 880.0 cycles, with 6.3 passes per decode
+in the mean and 14 at most before and after. The mean is below the 1,632
+cycles of 17 rounds, but the slow windows are not, and whether the banks
+of ``make sustain-long`` keep up has not been measured. Copies with
+request buffers of 16 as well reached a mean of 1,241.1, and with every
+depth 32 a mean of 1,227.3. Past that the edge-token stream of one token
+per lane and cycle and the root table commits at the fence bound a pass.
+Deeper request buffers would raise the growth requests in the root table
+above its 32 entries and were not built.
 
 A copy of the window queue whose offset past the older windows drops one
 cycle before the loaded count, at the release of the oldest window, passes
@@ -368,8 +370,9 @@ one with eight hand-off ports instead of four stayed at 2.73. Neither is
 built, because the rate of the table does not set the decode time at
 d = 17 with random weight classes. On copies with 64 entries or with 32
 walkers, the random-class run of ``make profile`` (500 windows) gave the
-same decodes as this revision, 1,402.9 cycles in the mean and 3,190 at
-most, for 42 % and 20 % more cells in the root table. In that run the
+same decodes as the revision with lane rings and collectors of eight,
+1,402.9 cycles in the mean and 3,190 at most, for 42 % and 20 % more cells
+in the root table. In that run the
 table holds 9.1 entries on average and is above 27 entries in 0.9 % of the
 growth cycles. In the cycles in which a pass still pops, the vertex
 dispatch of a lane is held in 41.5 % by a full result collector or group
