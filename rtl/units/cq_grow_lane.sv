@@ -83,13 +83,13 @@ module cq_grow_lane
   // Local types and sizes
   // ===========================================================================
 
-  localparam int RingDepth = 8;
+  localparam int RingDepth = GROW_RING_DEPTH;
   localparam int RingIndexWidth = $clog2(RingDepth);
-  localparam int RingCountWidth = $clog2(RingDepth + 1);
+  localparam int RingCountWidth = GROW_RING_COUNT_W;
   localparam int PendDepth = 4;
   localparam int PendCountWidth = $clog2(PendDepth + 1);
-  localparam int RequestDepth = 8;
-  localparam int RequestCountWidth = $clog2(RequestDepth + 1);
+  localparam int RequestDepth = GROW_REQUEST_DEPTH;
+  localparam int RequestCountWidth = GROW_REQUEST_COUNT_W;
 
   typedef logic [RingIndexWidth-1:0] ring_index_t;
   typedef logic [RingCountWidth-1:0] ring_count_t;
@@ -442,11 +442,14 @@ module cq_grow_lane
   assign token_keep   = !head_active;
   assign token_vertex = ring_vertex[ring_head];
 
+  // The pend FIFO head of an inactive vertex belongs to a later vertex, or
+  // is a stale word that a graph response can overwrite while the token is
+  // held. The edge fields stay zero instead, so a held token never changes.
   always_comb begin
     token_edge  = '0;
     token_index = EDGE_NW;
     for (int index = 0; index < LOCAL_EDGES; index++) begin
-      if (pick[index]) begin
+      if (head_active && pick[index]) begin
         token_edge  = pend_pop_data[index];
         token_index = cq_local_edge_e'(index);
       end
