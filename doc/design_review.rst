@@ -1108,3 +1108,66 @@ are listed below.
      - The proposal's reason was restated. Without shedding the drops did
        not end within 10,000 rounds.
      - ``overrun_recovery_d17``
+
+13 Deeper Growth Lanes
+----------------------
+
+Vertex rings and result collectors of 16 entries instead of eight, with the
+request FIFOs of the lanes kept at eight so that growth holds at most 32
+requests in the root table, were reviewed twice against the specification
+and the architecture before any RTL was written. The first review found
+three points that the change had to settle, and the second reviewed the
+settled change. The reviewer of the second found the release floor, the
+find slots, the load round, the pass tags, the flush and the root table
+bound sound, and no circular wait with every result FIFO full. The findings
+are listed below.
+
+.. list-table:: Findings on the deeper growth lanes
+   :header-rows: 1
+   :widths: 6 40 10 26 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 99
+     - The release floor must hold for a defect that waits in a deeper lane
+       ring without request credit.
+     - major
+     - Shown not to arise. A defect enters its ring and its request
+       register in the same cycle, so a defect not yet accepted is on the
+       defect stream or in its request register, and the floor rule stays
+       (section 6.3).
+     - ``link_after_its_defects``, the engine testbench at d = 17
+   * - 100
+     - The depth rule of a group FIFO apart from its collector was not
+       given.
+     - major
+     - Section 6.3 lists the credit of every lane and collector buffer.
+       The group FIFO keeps its own room check, because groups of one lane
+       each can fill it while every lane has credit.
+     - ``vertex_group_room`` fires on a d = 17 copy without that room
+       check, and ``cq_fifo_check`` on every FIFO
+   * - 101
+     - The checks of ``cq_grow`` encode the depth of eight and would
+       misalign at 16.
+     - major
+     - Depths and count widths are taken from ``cq_grow_pkg`` in the lanes,
+       the datapath and ``cq_grow_check``.
+     - ``make -C dv/unit/engine test`` with assertions on
+   * - 102
+     - With the ring as deep as the collector, a fault copy of the ring
+       credit cannot fail, because the collector credit binds first.
+     - major
+     - The ring credit fault was run on a copy with a ring of eight, where
+       ``ring_credit_kept`` fires. ``ring_within_collector`` asserts that a
+       lane holds no more vertices than the collector credit allows, and
+       cover points mark a used-up collector credit.
+     - scratch copies at d = 5, ``cover`` points in every engine part
+   * - 103
+     - Two sentences of section 6.3 gave the old depths and a wait on a
+       full ring, and the load condition was not stated in full.
+     - minor
+     - Both sentences updated, and the load condition is given once.
+     - none, text
