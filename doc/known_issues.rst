@@ -28,11 +28,11 @@ The issues are summarized in the table below.
      - Effect on records
    * - 2
      - Stall bound missed with random weight classes at d = 15 and 17
-       (``make sustain-top``, ``make sustain-sweep``, ``make reconfig``,
-       ``make throughput``) and in one bank at d = 7, and pool overruns
-       at d = 17 in runs of 10,000 rounds (``make sustain-long``)
+       and in one bank at d = 5 (``make sustain-long``, ``make
+       sustain-top``, ``make sustain-sweep``, ``make reconfig``, ``make
+       throughput``)
      - missed target
-     - late records, dropped rounds
+     - late records
    * - 3
      - Sustained window range limited to ``w >= d``
      - feature limited
@@ -118,134 +118,27 @@ The issues are summarized in the table below.
      - ``make sta`` fails on hold at SRAM macro inputs before layout
      - sign-off check
      - none
+   * - 33
+     - Logical failure rate with a shedding pool not measured, and no
+       test with a final-readout round in a shed run
+     - verification scope
+     - none known
 
 2 Output stall with random weight classes
 -----------------------------------------
 
-With random weight classes the decoder drops no round in runs of 2,400
-rounds at any distance, but at d = 15 and 17 records can wait longer than
-one window, and in longer runs at d = 17 the pool overruns. ``make
-sustain-top`` runs each bank below for 2,400 rounds at one
-round per 96 cycles and 0.3 % phenomenological noise, with every record
-compared with the model. Its figures on the window queue of three entries
-(commit bb1a8d6) are listed below, per kind of bank.
-
-.. list-table:: Stall bound with random weight classes (``make sustain-top``)
-   :header-rows: 1
-   :widths: 34 16 26 24
-
-   * - Banks (four each)
-     - Passing
-     - Records over the bound
-     - Worst stall against the bound
-   * - d = w = 17, spatial and time classes random
-     - 0 of 4
-     - 80 to 596 of 2,400
-     - 5,544 against 3,264
-   * - d = w = 15, spatial and time classes random
-     - 2 of 4
-     - 0 to 12 of 2,400
-     - 3,087 against 2,880
-   * - d = w = 15, spatial classes random, time classes 0
-     - 0 of 4
-     - 81 to 1,096 of 2,400
-     - 7,531 against 2,880
-
-No round was dropped in any of these runs, the largest backlog was 106
-rounds, and every record was bit-exact. ``make sustain-sweep`` (four banks
-of both kinds of class random at ``w = d``, 2,000 rounds each) passes every
-bank at d = 3, 5, 9, 11 and 13, three of four at 7 and 15 and none at 17.
-At d = 7 one bank has 7 records over the bound (worst 1,483 against 1,344
-cycles), at 15 one bank 90 (worst 5,182 against 2,880), and at 17 the banks
-have 27 to 708 (worst 6,474 against 3,264). ``reconfig_d17`` of ``make
-reconfig`` has 9 of 3,795 records over the bound on commit 1816de0, all in
-epochs of d = 15 (worst 3,369 against 2,880), so ``make reconfig`` fails,
-and ``make throughput`` fails on its run of bank 0 of
-``sustain_classes_d17``. Nothing is lost, duplicated or misordered.
-
-The two graphs decode the windows on their own, one up to two windows
-ahead of the other. In 10,000 rounds of bank 0 at d = 17 graph Z decodes a
-window in 1,507 cycles on average and then waits 148 cycles before its
-next, and graph X decodes in 1,456 and waits 199 (the per-graph lines of
-the ``sustain_classes_d17`` log). The run reads out every 1,000 rounds, so
-each 1,000 rounds form 57 normal windows and one closure of 31 layers, and
-a window arrives every 1,655 cycles on average. Both graphs keep to that
-rate, and the backlog does not grow over the run. The waits are for the
-last round of the next window.
-
-Records go over the bound after a decode that takes much longer than a
-window. The slower graph then decodes the windows behind it one after
-another, and their records wait for it. The lead of the other graph starts
-only that graph's growth earlier, because its peel waits for a free record
-buffer of ``cq_frame``, so it shortens a stall only when slow windows of
-both graphs follow each other closely. The figures of the two queue depths
-are listed below.
-
-.. list-table:: Banks 0 and 1 of sustain_classes_d17, 10,000 rounds
-   :header-rows: 1
-   :widths: 28 12 30 30
-
-   * - Window unit
-     - Bank
-     - Records over the bound, worst stall
-     - Largest backlog, mean decode and wait of X and Z
-   * - two entries, ring of ``3*MAX_DISTANCE`` slices (commit e8b03a6)
-     - 0
-     - 2,735, worst 8,282
-     - 114 rounds, X 1,447 and 207, Z 1,499 and 156 cycles
-   * - three entries, ring of ``4*MAX_DISTANCE`` slices (commit bb1a8d6)
-     - 0
-     - 2,099, worst 6,696
-     - 99 rounds, X 1,456 and 199, Z 1,507 and 148 cycles
-   * - two entries, ring of ``3*MAX_DISTANCE`` slices (commit e8b03a6)
-     - 1
-     - 131, worst 4,647
-     - 79 rounds, X 1,408 and 245, Z 1,400 and 253 cycles
-   * - three entries, ring of ``4*MAX_DISTANCE`` slices (commit bb1a8d6)
-     - 1
-     - 131, worst 4,647
-     - 79 rounds, X 1,409 and 243, Z 1,400 and 253 cycles
-
-No round was dropped in these runs. A third record buffer would let a
-graph that leads also peel ahead, but it changes the two-bit decode number
-and the buffer rule of architecture section 9, and it was not built.
-
-The four banks of ``sustain_classes_d17`` ran on four revisions of the
-window unit, as listed below.
-
-.. list-table:: Banks of sustain_classes_d17 by revision
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Window unit
-     - Dropped rounds
-     - Records over the bound, worst stall
-   * - ring of ``2*MAX_DISTANCE`` slices, graphs in lock step (commit
-       c24a17d)
-     - 971 to 1,367 in every bank
-     - 2,000 to 2,261, worst 69,666
-   * - ring of ``3*MAX_DISTANCE`` slices, graphs in lock step (commit
-       9165223)
-     - 914 in bank 0, none in the others
-     - 590 to 1,968, worst 42,720
-   * - ring of ``3*MAX_DISTANCE`` slices and the window queue (commit
-       1816de0)
-     - none
-     - 80 to 649, worst 5,544
-   * - ring of ``4*MAX_DISTANCE`` slices and the window queue of three
-       entries (commit bb1a8d6)
-     - none
-     - 80 to 596, worst 5,544
-
-``make sustain-long`` runs six banks at d = w = 17 with random spatial and
-time classes and four at d = w = 15 with random spatial classes and time
-class 0, 10,000 rounds each under the same conditions. No bank passes. Its
-figures on the window queue of three entries (commit f54b1d3) are listed
-below.
+With random weight classes at one round per 96 cycles and 0.3 %
+phenomenological noise the decoder drops no round in the runs below, and an
+instance driven into overrun comes back out, but records can still wait
+longer than one window at d = 5, 15 and 17. Every record of every run was
+bit-exact with the model. ``make sustain-long`` runs each bank below for
+10,000 rounds at full size, or 1,000 rounds on the reduced build at d = 5.
+Its figures, on the RTL with deeper growth lanes and pool shedding (commit
+f691ffc), are listed below.
 
 .. list-table:: Long runs with random weight classes (``make sustain-long``)
    :header-rows: 1
-   :widths: 22 14 18 22 24
+   :widths: 26 12 20 22 20
 
    * - Bank
      - Dropped rounds
@@ -254,81 +147,92 @@ below.
      - Largest backlog in rounds
    * - d = 17, bank 0
      - 0
-     - 2,441
-     - 7,854 against 3,264
-     - 111
+     - 218
+     - 4,743 against 3,264
+     - 79
    * - d = 17, bank 1
      - 0
-     - 1,587
-     - 7,982 against 3,264
-     - 111
+     - 194
+     - 4,875 against 3,264
+     - 79
    * - d = 17, bank 2
-     - 5,243
-     - 8,873
-     - 59,007 against 3,264
-     - 642
+     - 0
+     - 179
+     - 4,293 against 3,264
+     - 75
    * - d = 17, bank 3
      - 0
-     - 184
-     - 4,770 against 3,264
-     - 81
+     - 24
+     - 3,910 against 3,264
+     - 72
    * - d = 17, bank 4
      - 0
-     - 160
-     - 4,099 against 3,264
-     - 73
+     - 0
+     - 3,016 against 3,264
+     - 61
    * - d = 17, bank 5
      - 0
-     - 1,044
-     - 6,090 against 3,264
-     - 93
+     - 16
+     - 3,342 against 3,264
+     - 64
    * - d = 15, time class 0, bank 0
      - 0
-     - 590
-     - 5,124 against 2,880
-     - 81
+     - 211
+     - 4,131 against 2,880
+     - 71
    * - d = 15, time class 0, bank 1
      - 0
-     - 1,314
-     - 6,218 against 2,880
-     - 93
+     - 239
+     - 4,872 against 2,880
+     - 79
    * - d = 15, time class 0, bank 2
      - 0
-     - 969
-     - 5,841 against 2,880
-     - 87
+     - 225
+     - 5,025 against 2,880
+     - 78
    * - d = 15, time class 0, bank 3
      - 0
-     - 1,101
-     - 6,745 against 2,880
-     - 98
+     - 309
+     - 5,878 against 2,880
+     - 89
+   * - d = 5, reduced build, bank 0
+     - 0
+     - 7 of 1,000
+     - 1,040 against 960
+     - 20
+   * - d = 5, reduced build, banks 1 to 3
+     - 0
+     - 0
+     - 799 against 960
+     - 18
 
-In bank 2 at d = 17 the graphs decode a window in 1,617 (X) and 1,655 (Z)
-cycles on average, so the bank cannot keep up with 17 rounds of 96 cycles.
-Its pool overruns in the second quarter and does not recover, and its
-backlog grows to 642 rounds. Every record of every run was bit-exact with
-the model. ``overrun_recovery_d17`` of the same target holds TREADY low
-for 256 rounds at d = w = 17, which drops 133 rounds, and then keeps it
-high. The drops do not end. 4,068 rounds are dropped after the hold, the
-last at round 9,992, OVERRUN is set again after its clear, and the backlog
-in the last 34 rounds reaches 278 rounds against the limit of 68, so the
-run fails. Its records are bit-exact.
+``overrun_recovery_d17`` holds TREADY low for 256 rounds at d = w = 17 with
+random classes, on a bank that drops nothing with TREADY high
+(``recovery_steady_d17``, largest backlog 58 rounds). It drops 133 rounds
+in the hold and 215 after it, in 6 runs, the last at round 1,221, and none
+in the last third, so it passes. Its largest backlog is 300 rounds and its
+backlog at the end 46 against the limit of 68.
 
-The engine, not the window queue, sets these figures. The growth lanes now
-have vertex rings and result collectors of 16 entries (architecture
-section 6.3). The figures above were taken with eight, and the sustained
-runs have not been repeated. In the random-class run of ``make profile``
-(500 windows, every decode equal to the model) the mean decode fell from
-1,402.9 to 1,264.2 cycles, the 99.9th percentile from 3,190 to 2,691 and
-the mean growth from 1,018.7 to 880.0 cycles, with 6.3 passes per decode
-in the mean and 14 at most before and after. The mean is below the 1,632
-cycles of 17 rounds, but the slow windows are not, and whether the banks
-of ``make sustain-long`` keep up has not been measured. Copies with
-request buffers of 16 as well reached a mean of 1,241.1, and with every
-depth 32 a mean of 1,227.3. Past that the edge-token stream of one token
-per lane and cycle and the root table commits at the fence bound a pass.
-Deeper request buffers would raise the growth requests in the root table
-above its 32 entries and were not built.
+SUSTAIN_FIGURES
+
+The engine sets these figures. In the random-class run of ``make profile``
+(500 windows at d = w = 17) a graph decodes a window in 1,264.2 cycles on
+average against the 1,632 cycles of 17 rounds, but the 99.9th percentile
+is 2,691 cycles, and the records behind a slow decode wait for it. An
+instrumented copy of the engine bench showed what makes a decode slow. The
+slowest 1 % run 10.8 growth steps against 6.3 on average, and about 80 %
+of their boundary FIFO pops are vertices of clusters that no longer grow,
+which every pass pops again and pushes back. Popping runs at about 1.4
+vertices per cycle, bound by the latency of each vertex rather than by the
+edge tokens, and each pass costs about 24 cycles at its fence. The fusion
+store did not overflow in 1,000 decodes at d = 17 or 6,000 at d = 5, so
+the recovery scan plays no part. A copy with 16 peel tree slots decoded in
+1,406.4 cycles on average with the lane buffers of eight, no faster. Growth
+that keeps the vertices of inactive clusters out of the passes until a
+union joins their cluster to an active one would save, by a fit over the
+passes of that copy, up to about 380 cycles in the mean and 1,060 in the
+slowest 1 %. It changes the take limit, the scan range and the checks of
+the pass, and it is not built.
 
 A copy of the window queue whose offset past the older windows drops one
 cycle before the loaded count, at the release of the oldest window, passes
@@ -726,3 +630,19 @@ and checks it again. Of the units with macros only ``cq_ingress`` has been
 laid out, and it still ends with -0.148 and -0.101 ns of hold slack (known
 issue 7). The check is kept strict, and ``make sta`` fails until the
 netlist carries hold delay at the macro inputs.
+
+33 Pool Shedding
+----------------
+
+After a repeated overrun the pool drops one run of rounds until half of it
+is free (Interface Specification section 4.3). The stored round after such
+a run holds every syndrome change of up to about 35 rounds, so its layer
+carries many more defects than a layer without a hole, and a measurement
+error just before the run gives a defect pair as far apart in time as the
+run is long. The records stay bit-exact with the model and are flagged, but
+the logical failure rate of rounds decoded across a shed run was not
+measured. The rule that a final-readout round is dropped only when the pool
+is full is asserted by ``drop_when_decided`` and
+``drop_only_when_decided`` in every run, but no test brings a final-readout
+round into a shed run, so that branch is not exercised.
+
