@@ -511,13 +511,15 @@ rounds of 96 cycles of its epoch, or of the closed epoch for the first
 window after a closure when that is longer. The range is measured at the
 ports by ``make sustain-sweep``, which runs four banks with random spatial
 and time classes for 2,000 rounds at ``w = d`` for every odd ``d`` from 3
-to 17, and by ``make sustain-top``, which runs four such banks at d = 15
-and 17 and four at d = 15 with random spatial classes and every time class
-0 for 2,400 rounds. A window below the distance cannot be armed, so the
-range starts at ``w = d``. The window ``w = d`` drops no round at any
-distance in these runs, but with random classes it misses the stall bound
-at d = 15 and 17 and in one bank at d = 7 (Known Issues section 2). The
-figures are given in Measured Results section 2.
+to 17, by ``make sustain-top``, which runs four such banks at d = 15 and 17
+and four at d = 15 with random spatial classes and every time class 0 for
+2,400 rounds, and by ``make sustain-long``, which runs such banks for
+10,000 rounds at d = 15 and 17 and for 1,000 rounds at d = 5 on the
+reduced build. A window below the distance cannot be armed, so the range
+starts at ``w = d``. The window ``w = d`` drops no round in any of these
+runs, but with random classes it misses the stall bound in some banks at
+d = 5, 7, 15 and 17 (Known Issues section 2). The figures are given in
+Measured Results section 2.
 
 6 Register Map
 --------------

@@ -28,7 +28,7 @@ The issues are summarized in the table below.
      - Effect on records
    * - 2
      - Stall bound missed with random weight classes at d = 15 and 17
-       and in one bank at d = 5 (``make sustain-long``, ``make
+       and in one bank each at d = 5 and 7 (``make sustain-long``, ``make
        sustain-top``, ``make sustain-sweep``, ``make reconfig``, ``make
        throughput``)
      - missed target
@@ -48,7 +48,7 @@ The issues are summarized in the table below.
      - possible hang
    * - 7
      - ``cq_grow`` and ``cq_uf`` not laid out, ``cq_ingress`` with
-       negative slack
+       negative hold slack
      - sign-off missed
      - none
    * - 8
@@ -213,7 +213,42 @@ in the hold and 215 after it, in 6 runs, the last at round 1,221, and none
 in the last third, so it passes. Its largest backlog is 300 rounds and its
 backlog at the end 46 against the limit of 68.
 
-SUSTAIN_FIGURES
+The shorter runs on the same RTL are listed below. None of them drops a
+round, and every record is bit-exact.
+
+.. list-table:: Shorter runs with random weight classes
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Run
+     - Banks passing
+     - Records over the bound, worst stall
+   * - ``make sustain-top``, d = w = 17, spatial and time classes
+       random, 2,400 rounds
+     - 3 of 4
+     - bank 1: 28 of 2,400, worst 3,827 against 3,264
+   * - ``make sustain-top``, d = w = 15, spatial and time classes
+       random
+     - 4 of 4
+     - none, worst 2,509 against 2,880
+   * - ``make sustain-top``, d = w = 15, spatial classes random, time
+       classes 0
+     - 1 of 4
+     - 15 to 223 of 2,400 in three banks, worst 4,508 against 2,880
+   * - ``make sustain-sweep``, four banks at ``w = d`` for every odd
+       d, 2,000 rounds
+     - 28 of 32
+     - every bank passes at d = 3, 5, 9, 11 and 13. d = 7 bank 1: 7,
+       worst 1,482 against 1,344. d = 15 bank 2: 43, worst 3,422 against
+       2,880. d = 17 banks 1 and 2: 112 and 58, worst 3,927 against
+       3,264
+   * - ``reconfig_d17`` of ``make reconfig``, 200 activations
+     - fails
+     - 9 of 3,795 records, all in an epoch of d = 15, worst 3,196
+       against 2,880. ``reconfig_d5`` and ``window_sweep_d5`` pass
+
+The second run of ``make throughput`` (bank 0 of ``sustain_classes_d17``)
+passes, with a worst stall of 3,028 against 3,264 cycles.
 
 The engine sets these figures. In the random-class run of ``make profile``
 (500 windows at d = w = 17) a graph decodes a window in 1,264.2 cycles on
@@ -338,18 +373,18 @@ Layout passes for ``cq_cfg``, ``cq_window`` and ``cq_frame`` on this
 revision, for ``cq_egress`` with the ports gated by ``rst_n``, and for
 ``cq_status``, ``cq_graph`` and ``cq_peel`` of the reduced build on earlier
 revisions (``make pnr UNIT=<name>``, ``syn/README.rst`` section 4).
-``cq_ingress``, which also gained the run pieces of the descriptor queue,
-ends with -0.131 ns of setup slack at the slow corner and -0.148 and
--0.101 ns of hold slack at the slow and fast corners, with no router
-violation (10,714 cells, 35 minutes on two threads). It skips the timing
-repair of global routing, as described below. A second run, with the port
-delays of the unit taken from a register of its own clock tree after clock
-tree synthesis (a flow setting that is not part of this revision), ended
-with -0.182 ns of setup slack and -0.096 and -0.103 ns of hold slack. The
-failing paths were not traced to the RTL. ``cq_grow`` and ``cq_uf``, each
-about 167,000 cells at ``MAX_DISTANCE`` 5, are not laid out, so ``make
-pnr`` fails. Each had two runs on an earlier revision, and neither layout
-reached the final report. The layout check now also reads the SRAM access
+``cq_ingress`` with pool shedding (commit f691ffc) meets setup with
+0.242 ns of slack at the slow corner but ends with -0.107 and -0.051 ns of
+hold slack at the slow and fast corners, with no router violation (10,893
+cells, 24 minutes on three threads). The layout before shedding ended with
+-0.131 ns of setup slack, on a path from ``s_axis_tuser`` to the claim
+output that runs through the unit from port to port, and -0.148 and
+-0.101 ns of hold slack. It skips the timing repair of global routing, as
+described below. ``cq_grow`` and ``cq_uf``, each about 167,000 cells at
+``MAX_DISTANCE`` 5, are not laid out, so ``make pnr`` fails. Each had two
+runs on an earlier revision, and neither layout reached the final report.
+``cq_grow`` gained the deeper lane buffers in this revision and was not
+run again. The layout check now also reads the SRAM access
 slack of each unit, which the reports of the units laid out on earlier
 revisions do not hold, so their rows stand until each is laid out again.
 

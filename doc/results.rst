@@ -102,48 +102,51 @@ reconfiguration targets are listed below.
    * - Throughput at d = 17, 0.3 %, 20,000 rounds, reset default bank
        (every weight class 0)
      - no overrun
-     - 0 rounds dropped, 20,000 records bit-exact, largest backlog 41
+     - 0 rounds dropped, 20,000 records bit-exact, largest backlog 40
        rounds
      - ``make throughput`` (``throughput_d17``)
    * - Bank 0 of ``sustain_classes_d17``, d = w = 17, 0.3 %, random
        spatial and time classes, 2,400 rounds
      - no overrun, no record over one window
-     - 0 rounds dropped, 2,400 records bit-exact, 649 records over the
-       bound of 3,264 cycles, worst 5,544, largest backlog 89 rounds
-       (known issue 2), so ``make throughput`` fails
+     - 0 rounds dropped, 2,400 records bit-exact, none over the bound of
+       3,264 cycles, worst 3,028, largest backlog 61 rounds
      - ``make throughput`` (second run)
    * - Four banks each at d = w = 17 and d = w = 15 with random spatial
        and time classes, and four at d = w = 15 with random spatial
        classes and time class 0, 0.3 %, 2,400 rounds
      - no overrun, no record over one window
      - 0 rounds dropped in every bank and every record bit-exact. Banks
-       passing: 0 of 4 at d = 17 (80 to 649 records over, worst 5,544
-       against 3,264), 2 of 4 at d = 15 (0 to 12 over, worst 3,087
-       against 2,880), 0 of 4 at d = 15 with time class 0 (81 to 1,166
-       over, worst 8,296). Largest backlog 114 rounds (known issue 2)
+       passing: 3 of 4 at d = 17 (28 records over in one, worst 3,827
+       against 3,264), 4 of 4 at d = 15 (worst 2,509 against 2,880), 1 of
+       4 at d = 15 with time class 0 (15 to 223 over, worst 4,508 against
+       2,880). Largest backlog 75 rounds (known issue 2)
      - ``make sustain-top``
    * - Six banks at d = w = 17 with random spatial and time classes and
        four at d = w = 15 with random spatial classes and time class 0,
-       0.3 %, 10,000 rounds, RTL of f54b1d3
+       0.3 %, 10,000 rounds, and four at d = w = 5 on the reduced build,
+       1,000 rounds
      - no overrun, no record over one window
-     - no bank passes. At d = 17 one bank drops 5,243 rounds, the others
-       none, with 160 to 2,441 records over the bound (worst 7,982
-       against 3,264). At d = 15, 590 to 1,314 over (worst 6,745 against
-       2,880). Every record bit-exact (known issue 2)
+     - no round dropped and every record bit-exact. Banks passing: 1 of 6
+       at d = 17 (16 to 218 records over in the others, worst 4,875
+       against 3,264), 0 of 4 at d = 15 (211 to 309 over, worst 5,878
+       against 2,880), 3 of 4 at d = 5 (7 over in one, worst 1,040
+       against 960). Largest backlog 89 rounds (known issue 2)
      - ``make sustain-long``
-   * - Overrun at d = w = 17, random classes: TREADY low for 256 rounds,
-       then high, 10,000 rounds, RTL of f54b1d3
+   * - Overrun at d = w = 17, random classes, on a bank that drops
+       nothing with TREADY high: TREADY low for 256 rounds, then high,
+       10,000 rounds
      - an instance driven into overrun comes back out
-     - the drops do not end (4,068 after the hold, the last at round
-       9,992), backlog 278 rounds at the end (known issue 2)
+     - 133 rounds dropped in the hold and 215 after it, the last at round
+       1,221, none in the last third, backlog 46 rounds at the end. The
+       same bank with TREADY high drops nothing (``recovery_steady_d17``)
      - ``make sustain-long`` (``overrun_recovery_d17``)
    * - Four banks at ``w = d`` for every odd d from 3 to 17, random
        spatial and time classes, 0.3 %, 2,000 rounds
      - no overrun, no record over one window
      - 0 rounds dropped and every record bit-exact. Banks passing: 4 of
        4 at d = 3, 5, 9, 11 and 13, 3 of 4 at 7 (7 records over, worst
-       1,483 against 1,344) and at 15 (90 over, worst 5,182 against
-       2,880), 0 of 4 at 17 (27 to 864 over, worst 6,474 against 3,264).
+       1,482 against 1,344) and at 15 (43 over, worst 3,422 against
+       2,880), 2 of 4 at 17 (58 and 112 over, worst 3,927 against 3,264).
        ``w = d - 1`` is rejected with SUSTAIN and not run
      - ``make sustain-sweep``
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile, reset default
@@ -178,7 +181,7 @@ reconfiguration targets are listed below.
      - the same
      - none lost in 3,795 records, every reason code drawn, 9 records
        over the stall bound, all in epochs of d = 15 (known issue 2),
-       worst 3,369 cycles against 2,880, so ``make reconfig`` fails
+       worst 3,196 cycles against 2,880, so ``make reconfig`` fails
      - ``reconfig_d17`` of ``make reconfig``
 
 3 Verification
