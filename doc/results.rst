@@ -17,11 +17,9 @@ target is listed there as well.
 Each figure is of the commit listed below. Where the commit checked out
 for a run is not recorded, the commit given is the first with the RTL that
 the run used, or the commit that entered the figure, as the last column
-says. Commit bb1a8d6 gave the window queue three entries and the slice
-ring ``4*MAX_DISTANCE`` slices. The figures below are of the RTL before
-it. On its RTL ``make test`` (159 passed), ``make formal``, the mutants of
-the window unit, ``make sustain-top`` and ``make sustain-sweep`` were run
-again, and the sustained-window figures are given in known issue 2.
+says. Commit f691ffc gave the growth lanes rings and collectors of 16
+entries and the event pool its shedding. Figures of an earlier commit are
+of the RTL before it.
 
 .. list-table:: Revision of each figure
    :header-rows: 1
@@ -30,10 +28,14 @@ again, and the sustained-window figures are given in known issue 2.
    * - Figures
      - Revision
      - Basis
-   * - ``make throughput``, ``make latency``, ``make accuracy``, ``make
-       reconfig``, ``make sustain-top`` and ``make sustain-sweep``
-       (section 2), ``make sta FLOW_VARIANT=units`` at full size and
-       ``make gate`` (sections 5 and 6)
+   * - ``make throughput``, ``make latency``, ``make reconfig``, ``make
+       sustain-top``, ``make sustain-sweep`` and ``make sustain-long``
+       (section 2), ``make gate`` and the layout of ``cq_ingress``
+       (section 6)
+     - f691ffc
+     - clean clone of that commit
+   * - ``make accuracy`` (section 2), ``make sta FLOW_VARIANT=units`` at
+       full size (section 5)
      - 1816de0
      - clean clone of that commit
    * - Tests, mutants, proofs, coverage and the wall time of the
@@ -43,8 +45,8 @@ again, and the sustained-window figures are given in known issue 2.
        the proofs are those of the shared run of adaf4ab
    * - ``make profile`` and ``make sustain`` (section 4)
      - a4baa59
-     - RTL of the run, commit checked out not recorded. The engines have
-       not changed since
+     - RTL of the run, commit checked out not recorded. Known issue 2
+       gives the random-class profile with the deeper lanes of f691ffc
    * - ``make accuracy-long`` (section 2)
      - 64d151f
      - entered there, model alone. The model has changed since in its
@@ -152,9 +154,9 @@ reconfiguration targets are listed below.
    * - Commit latency at d = 17, 0.1 %, 99.9th percentile, reset default
        bank (every weight class 0)
      - 600 cycles
-     - 588 cycles over 10,196 windows (mean 399.7, max 688). Median and
+     - 576 cycles over 10,196 windows (mean 397.8, max 646). Median and
        99.9th percentile of the parts: until dispatch 22 and 30, growth
-       118 and 269, peeling 120 and 214, record output after the last
+       118 and 253, peeling 120 and 214, record output after the last
        peel 136 and 181
      - ``make latency``
    * - Logical failure rate per round at 0.3 %, reference model
@@ -523,10 +525,11 @@ below.
      - control outputs known after reset, one top-level test passes
      - On the netlist of this revision, which ``make gate`` synthesized
        again from its sources, all three checks pass. ``gate_elab``:
-       seven tests pass, compile 276 s. ``gate_reset``: every control
-       output known for 3,000 cycles after reset, compile 86 s, run 435 s.
-       ``gate_d3``: 326 records bit-exact with the model over 19,597
-       cycles with backpressure, compile 1,166 s, run 8 s. On the release
+       seven tests pass, compile 202 s. ``gate_reset``: every control
+       output known for 3,000 cycles after reset, compile 85 s, run 638 s.
+       ``gate_d3``: 326 records bit-exact with the model over 19,587
+       cycles with backpressure, compile 1,836 s, run 8 s, on a machine
+       shared with other runs. On the release
        netlist the target needed about 8 GB of free memory, with peaks of
        7.3 GB in the flattening, 7.0 GB in the Verilator conversion and
        7.6 GB in the Icarus run of ``gate_reset``. The peaks were not
