@@ -110,10 +110,6 @@ The issues are summarized in the table below.
        not counted
      - verification scope
      - none
-   * - 31
-     - Mutant m15 of the toggle arbiter of ``cq_frame`` survives
-     - verification scope
-     - none
    * - 32
      - ``make sta`` fails on hold at SRAM macro inputs before layout
      - sign-off check
@@ -636,19 +632,6 @@ branches). The report prints them and does not fail on them. The d17
 macro build of the coverage run writes no point of ``rtl/common``, so the
 macro branch of the RAM wrappers is not counted. The likely cause, a scope
 pattern of ``dv/coverage`` that also matches that folder, was not checked.
-
-31 Surviving Mutant of the Toggle Arbiter
------------------------------------------
-
-Mutant m15 inverts the reset test of the round-robin flop of ``cq_frame``,
-which leaves the toggle arbiter at a fixed priority. It was killed by
-``noisy_d5`` through the assertion ``toggle_fair`` of ``cq_frame_check``,
-but after the root hints changed the timing of the engine it survives that
-test and every other test of the reduced build (``make mutants-pick`` on
-the bench ``top_d5``). The cause is likely that no test now offers toggles
-of both graphs in two cycles in a row, which was not checked. The row is
-kept as a known survivor, so ``make mutants`` reports it without failing,
-until a test with that contention kills it.
 
 32 Hold at Macro Inputs before Layout
 -------------------------------------

@@ -40,9 +40,9 @@ of the RTL before it.
      - clean clone of that commit
    * - Tests, mutants, proofs, coverage and the wall time of the
        eight-core ``.ci/run`` (section 3)
-     - 967d719
-     - clean clone with an empty HOME, RTL of 1816de0. Task times of
-       the proofs are those of the shared run of adaf4ab
+     - 6fd378d
+     - clean clone with an empty HOME, RTL of f691ffc. Task times of
+       the root table proofs are those of the shared run of adaf4ab
    * - ``make profile`` and ``make sustain`` (section 4)
      - a4baa59
      - RTL of the run, commit checked out not recorded. Known issue 2
@@ -203,13 +203,14 @@ the SRAM macro models.
      - Make target
    * - Unit and top-level tests
      - all pass
-     - 159 passed, 0 failed, ``uf_hint_rate_d17`` listed as a known
-       failure (known issue 4), in 14 minutes with four slots in the
-       eight-core ``.ci/run``
+     - 163 passed, 0 failed, ``d5_sustain_classes_d5`` listed as a known
+       failure (known issue 2) and ``uf_hint_rate_d17`` within the root
+       table bench (known issue 4), in 27 minutes with four slots in the
+       eight-core ``.ci/run``, on a machine shared with other runs
      - ``make test``
    * - Line and branch coverage of the shipped files
      - 90 %, every cover point hit
-     - 96.1 % of lines and 97.6 % of branches in total, 65 of 65 cover
+     - 96.4 % of lines and 97.6 % of branches in total, 69 of 69 cover
        points hit, one of them a bench point of the root table bench
        (test plan section 4). Three files are below 90 %:
        ``cq_ingress_events`` (39.3 % of lines, 64.2 % of branches),
@@ -219,16 +220,17 @@ the SRAM macro models.
      - ``make coverage``
    * - Mutants killed
      - every row killed, at most two waived
-     - 104 enabled rows in the eight-core ``.ci/run``: 87 killed, 14
+     - 108 enabled rows in the eight-core ``.ci/run``: 92 killed, 14
        proved equivalent (eqy or a miter from reset), m93 and m115 waived
-       (known issue 13), and m15 a known survivor (known issue 31). m25
-       and m29 retired with their lines. 96 core-minutes with four
+       (known issue 13). m15 is killed by ``toggle_fair`` in
+       ``noisy_d5`` since the deeper growth lanes changed the timing. m25
+       and m29 retired with their lines. 113 core-minutes with four
        copies
      - ``make mutants``
    * - Formal proofs (record order, epoch switch, root table, graph)
      - all pass
-     - 22 of 22 tasks pass in the eight-core ``.ci/run`` (8 minutes, 10
-       core-minutes). The root table check from reset takes
+     - 22 of 22 tasks pass in the eight-core ``.ci/run`` (10 minutes, 12
+       core-minutes, on a machine shared with other runs). The root table check from reset takes
        236 s and its cover 108 s of their 600 s limit, the forest check
        252 s and its cover 30 s of 1,200 s, on a machine shared with
        the full-size synthesis. The proofs of the root table
@@ -238,9 +240,11 @@ the SRAM macro models.
    * - CPU time and wall time of ``.ci/run``
      - 180 core-minutes, two cores within 120 minutes, 30 minutes as the
        aim on eight cores
-     - This revision on eight cores with no other long job: 19 minutes
-       and 149 core-minutes (mutants 95, regression 42, formal 9.4, lint
-       and elaboration 2.7). An earlier run of the same RTL and tests
+     - This revision on eight cores, shared with the full-size ``make
+       sta``, ``make latency`` and ``make sustain-sweep``: 47 minutes and
+       175 core-minutes (mutants 114, regression 47, formal 11.6, lint and
+       elaboration 3.0). The RTL before the deeper lanes on eight cores
+       with no other long job: 19 minutes and 149 core-minutes. An earlier run of the same RTL and tests
        (commit adaf4ab), shared with the full-size ``make sta``, ``make
        gate`` and ``make latency``, took 28 minutes and 154
        core-minutes. Release revision on eight cores
