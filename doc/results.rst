@@ -30,12 +30,12 @@ of the RTL before it.
      - Basis
    * - ``make throughput``, ``make latency``, ``make reconfig``, ``make
        sustain-top``, ``make sustain-sweep`` and ``make sustain-long``
-       (section 2), ``make gate`` and the layout of ``cq_ingress``
+       (section 2), ``make sta FLOW_VARIANT=units`` at full size
+       (section 5), ``make gate`` and the layout of ``cq_ingress``
        (section 6)
      - f691ffc
      - clean clone of that commit
-   * - ``make accuracy`` (section 2), ``make sta FLOW_VARIANT=units`` at
-       full size (section 5)
+   * - ``make accuracy`` (section 2)
      - 1816de0
      - clean clone of that commit
    * - Tests, mutants, proofs, coverage and the wall time of the
@@ -459,18 +459,18 @@ unit.
    * - Worst setup slack at 96 MHz before placement, slow and fast
        corners
      - positive, 20 % slack on SRAM paths
-     - Full size: 1.385 ns and 4.112 ns, no failing endpoint, SRAM paths
-       2.790 ns from a macro and 9.188 ns to one at the slow corner
-       (7.606 and 9.866 ns fast). The worst path runs in ``cq_uf`` of
-       graph Z from the table head into the assignment register of an
-       entry, with 43 cells of logic. ``MAX_DISTANCE`` 5, RTL of commit
+     - Full size, RTL of f691ffc: 2.139 ns and 4.111 ns, no failing
+       endpoint, SRAM paths 2.790 ns from a macro and 9.188 ns to one at
+       the slow corner (7.606 and 9.866 ns fast). The worst path runs in
+       ``cq_uf`` of graph Z from the table head into the assignment
+       register of an entry, with 44 cells of logic. ``MAX_DISTANCE`` 5, RTL of commit
        c24a17d: 2.665 ns and 4.108 ns, SRAM paths 4.943 ns from a macro
        and 9.246 ns to one
      - ``make sta FLOW_VARIANT=units``, ``make sta CQ_DISTANCE=5
        FLOW_VARIANT=d5``
    * - Worst hold slack before placement, slow and fast corners
      - not negative
-     - Full size: -0.666 ns and -0.239 ns, 11,657 and 11,612 failing
+     - Full size: -0.666 ns and -0.239 ns, 11,667 and 11,627 failing
        endpoints, every one an SRAM macro input, so ``make sta`` fails
        (known issue 32). ``MAX_DISTANCE`` 5: -0.666 and -0.239 ns, 1,221
        failing endpoints at each corner, all macro inputs
@@ -483,12 +483,14 @@ unit.
      - ``make sta``
    * - Size at full size
      - none
-     - 1,787,346 cells as synthesized, 1,108,895 without synthesis
-       buffers, 1,274,456 after fanout buffering, 17.22 mm2 of standard
-       cells and 40.15 mm2 of SRAM macros, 41 minutes of synthesis and 36
-       of timing on two cores of a shared machine. One root table with the walker pool alone: 226,058 generic
-       cells and 18,201 flops (known issue 4). One growth unit: 67,917
-       generic cells and 23,127 flops. ``syn/README.rst`` section 3.1
+     - RTL of f691ffc: 1,892,024 cells as synthesized, 1,160,923
+       without synthesis buffers, 1,334,058 after fanout buffering, 18.16
+       mm2 of standard cells and 40.58 mm2 of SRAM macros, 48 minutes of
+       synthesis and 42 of timing on two cores of a shared machine. One
+       root table with the walker pool alone, on an earlier RTL: 226,058
+       generic cells and 18,201 flops (known issue 4). One growth unit
+       with lane buffers of eight, on an earlier RTL: 67,917 generic cells
+       and 23,127 flops, not measured with the buffers of 16. ``syn/README.rst`` section 3.1
        gives each unit of the release
      - ``make sta FLOW_VARIANT=units``, ``make unit-size TOP=cq_uf``,
        ``make unit-size TOP=cq_grow``
