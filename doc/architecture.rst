@@ -259,8 +259,8 @@ decision in ``packet_drop`` until the last beat. The round is dropped when
 not a final-readout round and ``pool_count`` is above 32
 (``POOL_DEPTH - POOL_RESUME``). ``stored_since_drop`` counts the rounds
 stored since the last dropped round and saturates at ``POOL_DEPTH``, the
-value it takes in reset. An accepted dropped round clears the count and sets ``shed``
-when ``shed`` was set or the count was below ``POOL_DEPTH``. An accepted
+value it takes in reset. An accepted dropped round clears the count and
+sets ``shed`` when ``shed`` was set or the count was below ``POOL_DEPTH``. An accepted
 stored round clears ``shed``. ``cq_ingress_check`` asserts the decision in
 both directions and the update of both registers.
 
@@ -1165,10 +1165,11 @@ more group as well as credit in each of its lanes. Groups of one lane each
 could otherwise fill the group FIFO of 16 while every lane still has
 credit. Every group that names a lane and has not left is in the group
 FIFO, so while both FIFOs have the same depth the room of the group FIFO
-alone keeps the result FIFOs from overflowing. Every vertex in a ring or out as a find belongs to a group of the
-vertex collector that has not left, or to the open load round. With a ring
-as deep as the collector, the collector credit is the one that binds, and
-the ring credit guards a ring that is shallower. The checker asserts
+alone keeps the result FIFOs from overflowing. Every vertex in a ring or
+out as a find belongs to a group of the vertex collector that has not
+left, or to the open load round. With a ring as deep as the collector, the
+collector credit is the one that binds, and the ring credit guards a ring
+that is shallower. The checker asserts
 ``ring_credit_kept`` and ``ring_within_collector`` (outside the flush,
 which clears the collector before the finds it drops have answered).
 
